@@ -1,0 +1,60 @@
+# =============================================================================
+# Makefile
+# Lint, test, elaboration and model targets
+# =============================================================================
+
+PYTHON    ?= python3
+BUILD     ?= build
+RTL_F     := rtl/snd_rc.f
+CHK_F     := rtl/snd_rc_chk.f
+TOP       := snd_rc_top
+JOBS      ?= $(shell nproc)
+PIP_PKGS  := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-pcie==0.2.16 \
+             cocotbext-apb==1.1.0 pytest==9.2.0 pytest-xdist==3.8.0
+
+export TMPDIR ?= /tmp
+
+.PHONY: all setup lint test test-unit test-top elab model clean
+
+all: lint test elab
+
+setup:
+	$(PYTHON) -m pip install --quiet $(PIP_PKGS)
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHK_F) --top-module $(TOP)
+	slang --quiet -Weverything -f $(RTL_F) --top $(TOP)
+	slang --quiet -Weverything -f $(RTL_F) -f $(CHK_F) --top $(TOP)
+	@echo "lint: clean"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: test-unit test-top
+
+test-unit:
+	$(PYTHON) -m pytest -q dv/unit
+
+test-top:
+	$(PYTHON) -m pytest -q dv/tests
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# -----------------------------------------------------------------------------
+# Murphi models, outside CI
+# -----------------------------------------------------------------------------
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,182 @@
+==============================
+Sanderling-RC Design Review
+==============================
+
+1. Method
+=========
+
+The architecture was reviewed before design work by readers who had no part
+in it and were given only the requirements and the architecture. Each
+finding below is a concrete failing case worked through the plan, and the
+architecture was changed for every one. A second reading of the plan and the
+requirements gave findings DR-15 to DR-20, which were settled in the
+specification before the affected units were written.
+
+2. Findings
+===========
+
+The findings are given in the following table. The last column names the
+test or run that covers each finding, and its state in the latest run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-01
+     - A device write with a slow BRESP is followed by two split completions
+       of a host read. If acceptance waited on the write fence, the first
+       completion reached R early, RX stalled, or the second was checked
+       against a stale byte count and flagged malformed.
+     - ordering, false containment
+     - Acceptance at the last beat is separate from release to R, which
+       alone waits on the fence. One pending release per tag.
+     - not yet run
+   * - DR-02
+     - A message retired before an older unacknowledged write moved the
+       posted count past it, and a poisoned write that was counted but
+       never retired blocked a later MSI.
+     - ordering, deadlock
+     - Only TLPs released after their checks are counted, retirement is in
+       arrival order, and INTx messages are fenced like MSI.
+     - not yet run
+   * - DR-03
+     - A 2 KB read with RREADY held low while later reads reuse its tags
+       lost its progress with the tag and waited forever.
+     - hang
+     - Read progress is kept per completion-ring line by the R engine, and a
+       tag is freed only after its final completion is released.
+     - not yet run
+   * - DR-04
+     - A device still loading answered Vendor ID reads with CRS, and an
+       all-ones answer made software record an empty slot.
+     - protocol, device lost
+     - CRS visibility returns 0001h for a Vendor ID read. Other CRS answers
+       are retried after at least one tick up to the retry count, then UR.
+     - not yet run
+   * - DR-05
+     - A two-beat read answered by one completion beat reached RLAST in
+       cycle 5 through a serial RX, lookup, commit and R register path.
+     - target miss
+     - Lookup on the first beat, acceptance and release at the last, R fed
+       from the release, and short bursts hold the R channel to RLAST.
+     - not yet run
+   * - DR-06
+     - With the fatal-only trigger a read timed out on tag 7, tag 7 was
+       reused, and the late completion of the first read passed as data of
+       the second.
+     - data corruption
+     - A timed-out tag value stays unused for one more timeout period or
+       until link down.
+     - not yet run
+   * - DR-07
+     - A device that stopped returning posted credits filled its P queue,
+       blocked the AW channel and stalled writes to the other port forever.
+     - hang
+     - Transmit stall is fatal, and a host request held for one timeout
+       period because of one port is a fatal host stall.
+     - not yet run
+   * - DR-08
+     - Dropping the W data of a contained port's issued AW shifted the other
+       port's data into its burst, and stale BRESPs and read data after a
+       quick relink retired new writes early and fed old data to new reads.
+     - data corruption, hang
+     - Every issued AW gets its full W burst with no strobes for a contained
+       port. Orphan responses are taken and dropped while their IDs and
+       slots stay busy, and the link stays disabled until the drain ends.
+     - not yet run
+   * - DR-09
+     - A core reset with the link up restarted credit counters against the
+       partner's unchanged limits, and the first RX beat after reset could
+       be inside a TLP.
+     - protocol, hang
+     - Reset acts as a link down of both ports, the link stays disabled
+       until ``dl_up`` is seen low, and RX beats before the first ``sop``
+       are dropped.
+     - not yet run
+   * - DR-10
+     - Sixteen outstanding 64-byte reads owe 128 R beats, which take about
+       261 cycles to answer when R is shared, against a 128-cycle bound.
+     - target miss
+     - A port owes at most 60 R beats, and a longer burst is taken only on a
+       port that owes nothing.
+     - not yet run
+   * - DR-11
+     - Unaligned 512-byte reads take 33 ring lines each, so only 7 fit the
+       4 KB completion ring.
+     - target miss
+     - Reads are split at MRRS-aligned addresses, and the owed-beat cap
+       bounds the lines in flight.
+     - not yet run
+   * - DR-12
+     - A device read waiting for a staging slot while more than 64 small
+       writes retire, or an NP waiting for NPH credits while more than 32
+       posted TLPs are sent, read its stamp as being in the future.
+     - deadlock
+     - A sticky fence-met bit per waiting entry, and passed IDO table
+       entries are cleared.
+     - not yet run
+   * - DR-13
+     - A W beat presented at d+1 while WREADY was low could neither be
+       dropped (AXI) nor kept (the d+2 rule as first written).
+     - protocol
+     - Reaching AXI means first presentation. The gate acts on the load
+       enables of the output registers, and presented transfers complete.
+     - not yet run
+   * - DR-14
+     - RX ready is always high, so beats accepted over beats offered always
+       read 100 % and credit starvation could not show.
+     - measurement
+     - The figure is beats accepted over the beats that the line rate allows
+       in the same window.
+     - not yet run
+   * - DR-15
+     - A device that has not yet received a Type 0 write answers a
+       configuration read with completer ID 00:00.0, and a switch answers
+       for an absent device with its own ID. A completer ID check rejects
+       both, so the read times out.
+     - device lost, false containment
+     - Configuration completions are matched by requester ID and tag only.
+     - not yet run
+   * - DR-16
+     - A well-formed device MemWr to an address with bit 40 set passed every
+       check and was written at the aliased 40-bit address.
+     - data corruption
+     - A posted request at or above 2^40 is dropped and logged as an
+       unsupported request, and it retires in order.
+     - not yet run
+   * - DR-17
+     - A release written soon after the drain ended dropped
+       ``link_disable`` while ``dl_up`` was still high, so the port either
+       never saw a retrain or took the late fall as a surprise link down.
+     - hang, false containment
+     - ``link_disable`` also waits for ``dl_up`` to be seen low after a
+       containment or link down, and an early release is remembered.
+     - not yet run
+   * - DR-18
+     - With IDO on, a newer completion of the same tag with its fence
+       already met overwrote an older pending release that still waited for
+       a write, so its bytes reached R before that write's BRESP.
+     - ordering
+     - A newer completion keeps the later of the two stamps, and one that
+       needs no wait inherits the older stamp.
+     - not yet run
+   * - DR-19
+     - A device returning posted credits every 40 ms held a 2 KB write's W
+       data for about 600 ms, because each grant restarted the transmit
+       stall timer and the host stall covered only AR and AW.
+     - hang
+     - W data held for P queue space counts toward the host stall, summed
+       over the burst.
+     - not yet run
+   * - DR-20
+     - With port 1 answering two-beat reads locally, port 0's flush of 60
+       owed beats took one beat in three, 180 cycles against 128.
+     - target miss
+     - A port being flushed takes two beats per turn, and local answers
+       count in the other side's share.
+     - not yet run

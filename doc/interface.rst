@@ -1,0 +1,767 @@
+=========================================
+Sanderling-RC Interface Specification
+=========================================
+
+1. Overview
+===========
+
+Sanderling-RC is the transaction layer of a two-port PCIe Gen2 x2 root
+complex. The host processor reaches the devices through a 64-bit AXI4 slave
+(the host port), and the devices reach system memory through a 256-bit AXI4
+master (the memory port). Each PCIe port exchanges TLPs with a data link layer
+model over a 128-bit stream in each direction. Device MSI writes leave the
+block on an interrupt message stream. An APB4 slave holds the registers.
+
+The block runs on one clock ``clk`` (80 MHz, 12.5 ns) with one synchronous
+active-low reset ``rst_n``. There is no other clock domain.
+
+Every figure in this document is a requirement of the block. Section 12 lists
+the targets and the make target that measures each.
+
+2. Port List
+============
+
+2.1 Clock, reset and host port
+------------------------------
+
+The host port is an AXI4 slave with 64-bit data, 40-bit addresses and 6-bit
+IDs. Only the signals in the following table exist. Lock, cache, protection,
+QoS and user signals are not present, and every request is treated as
+non-secure, normal and unlocked.
+
+=======================  =====  =======  =====================================
+Signal                   Dir    Width    Description
+=======================  =====  =======  =====================================
+clk                      in     1        core clock, 80 MHz
+rst_n                    in     1        synchronous reset, active low
+s_axi_aw{valid,ready}    in/out 1        write address handshake
+s_axi_awid               in     6        write ID
+s_axi_awaddr             in     40       write address
+s_axi_awlen              in     8        beats minus one
+s_axi_awsize             in     3        bytes per beat, log2, at most 3
+s_axi_awburst            in     2        burst type, only INCR is served
+s_axi_w{valid,ready}     in/out 1        write data handshake
+s_axi_wdata              in     64       write data
+s_axi_wstrb              in     8        byte strobes
+s_axi_wlast              in     1        last beat
+s_axi_b{valid,ready}     out/in 1        write response handshake
+s_axi_bid                out    6        response ID
+s_axi_bresp              out    2        OKAY, SLVERR or DECERR
+s_axi_ar{valid,ready}    in/out 1        read address handshake
+s_axi_arid               in     6        read ID
+s_axi_araddr             in     40       read address
+s_axi_arlen              in     8        beats minus one
+s_axi_arsize             in     3        bytes per beat, log2, at most 3
+s_axi_arburst            in     2        burst type, only INCR is served
+s_axi_r{valid,ready}     out/in 1        read data handshake
+s_axi_rid                out    6        read ID
+s_axi_rdata              out    64       read data
+s_axi_rresp              out    2        OKAY, SLVERR or DECERR
+s_axi_rlast              out    1        last beat
+=======================  =====  =======  =====================================
+
+2.2 Memory port
+---------------
+
+The memory port is an AXI4 master with 256-bit data, 40-bit addresses and
+5-bit IDs. Every burst is INCR with 32-byte beats (AxSIZE 5).
+
+=======================  =====  =======  =====================================
+Signal                   Dir    Width    Description
+=======================  =====  =======  =====================================
+m_axi_aw{valid,ready}    out/in 1        write address handshake
+m_axi_awid               out    5        PCIe port number (0 or 1)
+m_axi_awaddr             out    40       address, 32-byte aligned
+m_axi_awlen              out    8        beats minus one, at most 8
+m_axi_awsize             out    3        always 5
+m_axi_awburst            out    2        always INCR
+m_axi_w{valid,ready}     out/in 1        write data handshake
+m_axi_wdata              out    256      write data at the address lanes
+m_axi_wstrb              out    32       byte strobes
+m_axi_wlast              out    1        last beat
+m_axi_b{valid,ready}     in/out 1        write response handshake
+m_axi_bid                in     5        response ID
+m_axi_bresp              in     2        anything but OKAY is an error
+m_axi_ar{valid,ready}    out/in 1        read address handshake
+m_axi_arid               out    5        staging slot, 0 to 15 for port 0,
+                                         16 to 31 for port 1
+m_axi_araddr             out    40       address, 32-byte aligned
+m_axi_arlen              out    8        beats minus one, at most 15
+m_axi_arsize             out    3        always 5
+m_axi_arburst            out    2        always INCR
+m_axi_r{valid,ready}     in/out 1        read data handshake
+m_axi_rid                in     5        slot
+m_axi_rdata              in     256      read data
+m_axi_rresp              in     2        anything but OKAY is an error
+m_axi_rlast              in     1        last beat
+=======================  =====  =======  =====================================
+
+2.3 Register port and interrupts
+--------------------------------
+
+The register port is APB4 with a 12-bit byte address and 32-bit data. The
+interrupt outputs are listed with it.
+
+=======================  =====  =======  =====================================
+Signal                   Dir    Width    Description
+=======================  =====  =======  =====================================
+apb_psel                 in     1        select
+apb_penable              in     1        access phase
+apb_pwrite               in     1        write
+apb_paddr                in     12       byte address
+apb_pwdata               in     32       write data
+apb_pstrb                in     4        byte strobes
+apb_pprot                in     3        ignored
+apb_prdata               out    32       read data
+apb_pready               out    1        high in every access phase, low in
+                                         reset
+apb_pslverr              out    1        unmapped address
+msi_{valid,ready}        out/in 1        interrupt message handshake
+msi_port                 out    1        PCIe port of the MSI write
+msi_rid                  out    16       requester ID of the MSI write
+msi_offset               out    32       write address minus doorbell base
+msi_data                 out    32       the written DW
+irq_err                  out    1        any unmasked error status bit
+pcie0_intx, pcie1_intx   out    4        INTA to INTD levels of each port
+=======================  =====  =======  =====================================
+
+2.4 PCIe ports
+--------------
+
+Each PCIe port N (0 or 1) has the signals in the following table, prefixed
+``pcieN_``.
+
+=======================  =====  =======  =====================================
+Signal                   Dir    Width    Description
+=======================  =====  =======  =====================================
+tx_{valid,ready}         out/in 1        transmit handshake
+tx_sop, tx_eop           out    1        first and last beat of a TLP
+tx_hdr                   out    128      header, valid with tx_sop
+tx_data                  out    128      payload
+tx_keep                  out    4        valid payload DWs
+rx_{valid,ready}         in/out 1        receive handshake
+rx_sop, rx_eop           in     1        first and last beat of a TLP
+rx_hdr                   in     128      header, valid with rx_sop
+rx_data                  in     128      payload
+rx_keep                  in     4        valid payload DWs
+fc_inf                   in     6        partner credit type is infinite
+fc_ph_limit              in     8        partner posted header limit
+fc_pd_limit              in     12       partner posted data limit
+fc_nph_limit             in     8        partner non-posted header limit
+fc_npd_limit             in     12       partner non-posted data limit
+fc_cplh_limit            in     8        partner completion header limit
+fc_cpld_limit            in     12       partner completion data limit
+fc_{ph,..,cpld}_adv      out    8 or 12  our advertised credits, constant
+fc_{ph,pd,nph,npd}_alloc out    8 or 12  our credits allocated, cumulative
+dl_up                    in     1        data link layer is up
+link_disable             out    1        request to hold the link down
+=======================  =====  =======  =====================================
+
+3. TLP Stream
+=============
+
+3.1 Beats and header sideband
+-----------------------------
+
+A TLP is carried as one or more beats. The first beat has ``sop`` and carries
+all header DWs on ``hdr``. DW0 of the header sits in bits 31:0, DW1 in 63:32,
+DW2 in 95:64 and DW3 in 127:96. Each DW is numbered as in the header figures
+of the PCIe Base Specification, so Fmt is DW0 bits 31:29, Type 28:24, TC
+22:20, Attr[2] (IDO) 18, TD 15, EP 14, Attr[1:0] (RO, no snoop) 13:12 and
+Length 9:0. The bits of a 3DW header above bit 95 are zero on TX and ignored
+on RX.
+
+Payload starts in DW lane 0 of the first beat, and a TLP with payload uses
+as many beats as it needs at four DWs per beat. ``keep`` bit i marks DW lane
+i (``data[32*i+31:32*i]``) as valid, and only the last beat may have fewer
+than four DWs kept. A header-only TLP is one beat with ``sop``, ``eop`` and no
+DW kept. Payload bytes are numbered from the lowest address, and byte k of a
+beat sits in ``data[8*k+7:8*k]``.
+
+A transfer happens in every cycle with ``valid`` and ``ready`` high. On TX the
+block keeps ``valid`` high from the first beat of a TLP to its last, so the
+beats of one TLP have no gaps once the first is accepted, and beat contents
+never change while ``ready`` is low. On RX the link model may leave idle
+cycles between the beats of one TLP.
+
+ECRC is neither generated nor checked. A received TLP with TD set carries its
+digest as one extra DW after the payload, and that DW is discarded.
+
+3.2 Credits
+-----------
+
+The block gates TX on the partner's credit limits. The ``fc_*_limit`` inputs
+are the partner's cumulative credit limits (the CREDIT_LIMIT counters of the
+PCIe flow control), and an ``fc_inf`` bit marks a type as infinite. The bits
+of ``fc_inf`` are ordered PH, PD, NPH, NPD, CplH, CplD from bit 0. The limits
+and flags must be valid in the cycle ``dl_up`` rises and while it stays high.
+The block keeps its consumed counters from zero at each port start and sends
+a TLP only if, for each type it uses,
+(limit - consumed - needed) mod 2^N is at most 2^(N-1), with N = 8 for
+headers and 12 for data. A data credit is 16 bytes.
+
+The block advertises the fixed credits in the following table. The
+``fc_*_alloc`` outputs are the cumulative CREDITS_ALLOCATED counters that an
+UpdateFC would carry. They start at the advertised value when the port comes
+up and advance when space is freed. The link model must keep the partner
+within them, and a TLP beyond them is a Receiver Overflow (section 9).
+
+====== =========== ========================================================
+Type   Advertised  Returned when
+====== =========== ========================================================
+PH     16          the posted TLP has left the posted RX buffer, or at once
+                   for a dropped or consumed TLP
+PD     128         with its PH
+NPH    32          the request's last completion has been handed to the
+                   scheduler
+NPD    8           at the request's last beat (NP data is never stored)
+CplH   infinite    not counted
+CplD   infinite    not counted
+====== =========== ========================================================
+
+3.3 TLPs sent by the block
+--------------------------
+
+Every TLP sent carries TC 0, TD 0, EP 0 and the requester ID programmed for
+its port. Requests carry Attr 0. A MemWr carries tag 0. MRd, CfgRd and CfgWr
+carry a tag value from 0 to 31, and which value is free. A memory request
+uses a 3DW header when its address is below 4 GB and a 4DW header otherwise.
+Completions copy TC and all three attribute bits from the request.
+
+4. Host Port
+============
+
+4.1 Address decode
+------------------
+
+Each AW and AR is decoded against the ECAM window and the two memory windows
+of each port. The ECAM window is the 256 MB region whose address bits 39:28
+equal the ECAM base register, when enabled. A memory window hits when its
+enable is set and the address lies between its base and its limit, both
+given at 4 KB granularity with the limit naming the last page. The PCIe
+address is the host address plus the window's offset, modulo 2^64. Windows
+must not overlap, and a request whose first address hits two windows takes
+the lowest-numbered port and window. A burst is routed by its first address.
+
+The result of the decode is shown in the following table, in priority order.
+
+============================================  ============================
+Request                                       Answer
+============================================  ============================
+AxBURST FIXED or WRAP                         SLVERR, no TLP
+ECAM hit, more than one beat, or wider than   SLVERR, no TLP
+one DW (size above 2 or bytes crossing a DW)
+ECAM hit, routed to a port (section 4.4)      CfgRd or CfgWr on that port
+ECAM hit, not routed                          read all-ones OKAY, write
+                                              dropped OKAY
+memory window hit                             MRd or MemWr on that port
+no hit                                        DECERR, no TLP
+============================================  ============================
+
+A request to a port that is not in the normal state (section 9.3) is
+answered at once without a TLP, with the port's contained response. The
+contained response is SLVERR for reads and writes, or, with RESP_ONES set,
+all-ones data with OKAY and B OKAY.
+
+Local answers (SLVERR, DECERR, all-ones and answers for a port that is not
+up) are returned after the whole request has been taken, so a write's B
+follows its WLAST.
+
+4.2 Host writes
+---------------
+
+A memory write burst becomes one or more MemWr TLPs. The bytes of the burst
+are the enabled strobes of each beat at its address, and the burst's DWs are
+taken in address order with the byte enables these strobes give. A DW with no
+enabled byte is skipped, and a burst with no enabled byte sends no TLP. A TLP
+starts at the first DW not yet sent that has an enabled byte, and it is
+extended by the next DW while all of the following hold:
+
+* the next DW is adjacent and has an enabled byte,
+* every DW strictly inside the TLP has all four bytes enabled,
+* either the TLP has two DWs and starts on an 8-byte boundary, or its first
+  DW's enables are 1111, 1110, 1100 or 1000 (bit 3 first) and its last DW's
+  enables are 1111, 0111, 0011 or 0001,
+* the TLP stays inside one MPS-aligned block of the PCIe address.
+
+A one-DW TLP has its enables as first BE and 0000 as last BE. The rule is
+deterministic, so the TLPs a burst gives are exactly specified.
+
+B is returned OKAY once the last TLP of the burst is in the port's P queue,
+before it is sent (an early B). B responses of one port leave in request
+order. An AW waits only when its port's P queue or write-order queue (16
+entries) is full or when its ID is busy elsewhere (section 4.5). W data waits
+for P queue space (1 KB and 16 TLPs per port).
+
+A CfgWr is non-posted. Its B waits for the completion and is OKAY for
+successful completion, OKAY for UR (the write is dropped, as for an
+unpopulated slot) and SLVERR for CA. CRS is handled as in section 4.4.
+
+4.3 Host reads
+--------------
+
+A read burst covers the bytes from its address up to the end of its last
+beat, where the beats are at the address aligned to the beat size plus
+multiples of the beat size. The burst becomes MRd TLPs split at MRRS-aligned
+PCIe addresses, each with the enables of its first and last DW. Each read
+takes one entry of the port's read table (16 entries). A port may owe at most
+60 R beats in all, so an AR waits while its port's owed beats plus its own
+beats would exceed 60. An AR of more than 60 beats is taken only when its
+port owes nothing, and then its own length bounds the containment answer of
+section 9.4. At most 16 MRd and configuration requests are in flight per
+port.
+
+R beats carry the data of the MRd that covers their address, at the address
+lanes. The R beats of one port leave in request order. R beats of the two
+ports and of local answers are interleaved beat by beat, but a burst of at
+most two beats keeps the channel from its first beat to RLAST. A port whose
+requests are being answered after containment or link down takes two beats
+per turn, and local answers count in the other side's share. Interleaving is
+legal AXI4 because an ID is never outstanding to two destinations (section
+4.5).
+
+A beat's response is OKAY when its MRd completed successfully. A completion
+with UR or CA status, a poisoned completion and a completion timeout fail the
+beats of that MRd with SLVERR. Every other beat of the burst keeps its own
+response.
+
+4.4 Configuration requests
+--------------------------
+
+The ECAM address gives bus (bits 27:20), device (19:15), function (14:12) and
+register (11:2). A bus equal to a port's secondary bus, when that bus is not
+0, gives a Type 0 request to device 0 of that port, and a non-zero device
+there is not routed. A bus above the secondary bus and up to the subordinate
+bus gives a Type 1 request. Bus 0 and every other bus are not routed. The
+request's byte enables are the strobes (write) or the bytes of the beat
+(read) inside the addressed DW. R data carries the DW in its address lanes.
+
+A configuration completion is matched by requester ID and tag only. Its
+completer ID is not checked, because a function that has not yet received a
+Type 0 write may return a completer ID with bus and device 0, and a switch
+answers for absent devices with its own ID.
+
+A completion with CRS status is never final. With CRS_VIS set for the port,
+a read whose enables cover both Vendor ID bytes (register 0, bytes 0 and 1)
+returns 0001h in those bytes and all-ones in the others. Every other CRS
+completion makes the block re-issue the request with a new tag after at least
+one 1 us tick, up to CRS_RETRY times, after which the request is answered as
+UR. The ID stays busy meanwhile. A configuration read answered UR returns
+all-ones with OKAY.
+
+4.5 Host ordering
+-----------------
+
+An AXI ID may be outstanding to only one destination at a time: port 0, port
+1 or a local answer. An AR or AW whose ID is outstanding elsewhere waits until
+that destination has answered it. An AR waits otherwise only for a full read
+table, the owed-beat cap or a busy tag pool, and an AW only for a full P queue
+or write-order queue.
+
+A host request held at the head of the AR or AW channel because of one port,
+or W data held for that port's P queue space, for one completion timeout
+period of that port raises a host stall error on that port. W time is summed
+over the whole burst and is not restarted by progress. Host stall is fatal,
+so the wait ends within about one timeout period unless the port's trigger is
+off. With the trigger off the block gives no such bound.
+
+The outcomes where host requests meet are given in the following table.
+
+==================================================  ========================
+Case                                                Outcome
+==================================================  ========================
+writes to one port                                  TLPs sent in AW order,
+                                                    B in AW order
+reads to one port                                   R in AR order
+read after write to one port, AR after the B        the MRd is sent after
+                                                    the MemWr, so the read
+                                                    returns the new data
+read and write to one port, neither waiting for     order free
+the other's response
+requests to different ports                         independent
+MMIO write, then a completion to a device read      the completion waits
+on that port                                        for the write, except an
+                                                    RO completion in relaxed
+                                                    mode
+==================================================  ========================
+
+5. Downstream Scheduling
+========================
+
+Each port keeps a posted queue (16 TLPs, 1 KB payload), a non-posted queue
+(16 requests) and the completion stream from the upstream DMA bridge. A
+posted TLP is never blocked by a non-posted TLP or a completion. A
+non-posted request and a completion are each sent only after every posted
+TLP queued before them, except that a completion with its RO attribute may
+pass posted TLPs when the port's RO_EN is set. IDO never applies downstream,
+because every request and completion sent downstream carries the root port's
+own ID. Non-posted requests keep their order, and completions keep theirs.
+Among the eligible heads that have credits, the port picks round robin.
+
+A queue head that is not sent for one completion timeout period raises a
+transmit stall error, which is fatal.
+
+6. Device Writes and Interrupts
+===============================
+
+6.1 Memory writes
+-----------------
+
+A device MemWr is stored in the port's posted RX buffer and released after
+its last beat has passed every check of section 9.1. Each MemWr becomes one
+AXI write burst with AWID equal to its port number, the address aligned down
+to 32 bytes and strobes from its byte enables at the address lanes, so an
+unaligned 256-byte write takes 9 beats. A zero-length write (length 1, no
+byte enabled) is one beat with no strobe. AW is issued only when the TLP's
+data is all buffered, and W beats follow in AW order. At most 32 writes are
+outstanding. A MemWr with an address at or above 2^40 is dropped and
+reported as an unsupported request, and it never reaches memory.
+
+6.2 Posted retirement
+---------------------
+
+The posted TLPs released by the receive checker are counted per port
+(post_seq). They retire strictly in arrival order and are counted again
+(post_retired). A MemWr is done at its BRESP and an INTx message when it has
+been applied. A done TLP retires only after every older one. A dropped TLP is
+never counted, so a poisoned or malformed write can neither hold the count
+back nor move it. The counters are 8 bits wide and compared modulo 256, which
+covers the 48 posted TLPs that can be outstanding per port (16 in the buffer
+and 32 writes on the memory port). Link down does not reset them. The drain
+that follows a containment or link down retires every released TLP of the
+port, so post_retired equals post_seq when the drain ends.
+
+6.3 Fences
+----------
+
+A completion toward the host, a device MRd, an MSI and an INTx message each
+take a stamp on arrival and wait until post_retired has reached it. The stamp
+is post_seq at the TLP's last beat. With IDO_EN set and the TLP's IDO bit set,
+the stamp comes from an 8-entry table indexed by the requester's function
+number, holding the last post_seq of any posted TLP from a requester that maps
+there. An entry that post_retired has passed is cleared and then imposes no
+wait. With RO_EN set, a completion with its RO bit set does not wait at all.
+An MSI always waits. Each waiting entry keeps a sticky bit that is set when
+its fence is first met, so a long wait can never wrap the compare.
+
+A host read completed in several completions is released to the R channel
+completion by completion. When a newer completion of the same request arrives
+before an older one's fence is met, the release waits for the later of the
+two stamps, and a completion that needs no wait inherits the older one's
+stamp. Bytes of a request therefore never reach R before a posted TLP that
+arrived ahead of any earlier completion of that request has retired.
+
+6.4 MSI and INTx
+----------------
+
+A MemWr of exactly one DW whose address lies inside the doorbell range is an
+MSI. The range runs from DB_BASE to the end of the 4 KB page named by
+DB_LIMIT and is used only when enabled. An MSI is not written to memory. It
+waits at the head of its port's posted queue until every earlier posted TLP
+of that port has retired, and later posted TLPs of the port wait behind it.
+It then leaves on the interrupt stream with its port, requester ID, offset
+from DB_BASE and data DW, held until ``msi_ready``.
+
+Assert_INTx and Deassert_INTx messages are fenced the same way and then set
+or clear the INTx level of their port and pin. ERR_COR, ERR_NONFATAL and
+ERR_FATAL messages are logged as errors (section 9) with their header, which
+holds the source ID. Every other message is discarded.
+
+7. Device Reads
+===============
+
+A device MRd enters its port's 32-entry read ring, which is the store behind
+the 32 NPH credits. The read waits for its fence (section 6.3) and is then
+issued as AXI reads of at most 512 bytes inside 512-byte aligned regions.
+Each AXI read owns one 512-byte staging slot (16 per port) and uses the slot
+number as ARID.
+
+Completions of one port are sent in request order, and the completions of one
+request in address order. Each completion ends at the largest RCB boundary
+that is not beyond its start address plus MPS, or at the end of the request,
+whichever comes first. It carries the completer ID of its port, the requester
+ID, tag, TC and attributes of the request, and the byte count and lower
+address defined by the PCIe Base Specification.
+
+The special cases are given in the following table.
+
+==========================================  ===================================
+Request                                     Answer
+==========================================  ===================================
+zero-length read (length 1, no byte         after the fence, one CplD with one
+enabled)                                    DW, byte count 1, no AXI read
+RRESP not OKAY on any beat of the request   one Cpl with status CA for the
+                                            bytes not yet sent, CA error logged
+address at or above 2^40, MRd inside the    one Cpl with status UR, byte count
+doorbell range, I/O, configuration, locked  of the remaining request (4 for
+read, atomic                                non-memory requests), lower address
+                                            0, UR error logged
+==========================================  ===================================
+
+A request's NPH credit returns when its last completion has been handed to
+the scheduler.
+
+The outcomes where device requests meet are given in the following table.
+
+==================================================  ========================
+Case                                                Outcome
+==================================================  ========================
+device write, then device read of any address on    the AR is issued after
+the same port                                       the write's BRESP
+device read, then device write on the same port     order free (the write
+                                                    may reach memory first)
+device write, then completion of a host read        R data after the
+                                                    write's BRESP, except
+                                                    RO or IDO as in 6.3
+device write, then MSI or INTx                      after the write's BRESP
+two device writes to one address                    memory holds the later
+==================================================  ========================
+
+8. Completion Tracking
+======================
+
+8.1 Tags and completions
+------------------------
+
+Each port has tag values 0 to 31, at most 16 in flight, reused as late as
+possible. A completion is checked in two steps. On its first beat the tag and
+requester ID are looked up. A completion whose tag is not in flight or whose
+requester ID is not the port's is an unexpected completion and is dropped.
+At its last beat it is accepted if its byte count, lower address and length
+agree with what the request still expects, and a mismatch is a malformed TLP.
+A completion that is not the last of its request must end on an RCB
+boundary.
+
+8.2 Completion timeout
+----------------------
+
+A request's timer starts when its first beat is accepted on TX and expires
+after the port's CTO value in 1 us ticks plus one tick. The tick is 80 core
+cycles. A timer therefore fires no earlier than its programmed value and no
+more than one tick after it. A completion that arrives in the cycle its timer
+expires is either accepted, in which case the timer never fires, or is late
+and dropped, and the request ends exactly once. The block accepts a
+completion whose last beat is on RX in that cycle. An expired request fails
+with SLVERR and logs a completion timeout.
+
+A tag value that timed out is kept out of use for one more timeout period, or
+until its port's link goes down, so that a late completion is dropped as
+unexpected rather than taken for a newer request.
+
+9. Errors and Containment
+=========================
+
+9.1 Error classes
+-----------------
+
+Each error sets a bit in its port's ERR_STATUS register. The bits, their
+classes and the block's action are given in the following table.
+
+===  ===================  ============  ======================================
+Bit  Error                Class         Action
+===  ===================  ============  ======================================
+0    malformed TLP        fatal         TLP dropped, header logged
+1    receiver overflow    fatal         TLP dropped, header logged
+2    surprise link down   fatal         port flushed
+3    ERR_FATAL message    fatal         header logged
+4    transmit stall       fatal         none beyond containment
+5    host stall           fatal         none beyond containment
+6    poisoned TLP         non-fatal     MemWr dropped, completion fails its
+                                        host read, header logged
+7    completion timeout   non-fatal     host request answered SLVERR
+8    unexpected           non-fatal     dropped, header logged
+     completion
+9    unsupported request  non-fatal     UR completion sent, or posted write
+                                        at or above 2^40 dropped, header
+                                        logged
+10   completer abort      non-fatal     CA completion sent, header logged
+11   memory write error   non-fatal     BRESP not OKAY, write retired
+12   ERR_NONFATAL         non-fatal     header logged
+     message
+13   ERR_COR message      correctable   header logged
+===  ===================  ============  ======================================
+
+Malformed covers an unknown format or type, a length that disagrees with the
+payload received, a memory request crossing 4 KB, a payload above MPS, byte
+enables that break the PCIe rules, and a completion whose byte count, lower
+address or length disagrees with its request.
+
+The first error of each port that has a header is logged with its four
+header DWs and its code, and held until software clears the log. Status
+bits are write-one-to-clear, and an unmasked status bit drives ``irq_err``.
+
+9.2 Containment
+---------------
+
+Each port has a trigger mode. ANY_UNCOR contains the port on any fatal or
+non-fatal error, FATAL_ONLY on fatal errors only, and OFF never. When an
+error of the selected classes is detected in cycle d, no TLP of that port
+reaches AXI from cycle d+2 on. Reaching AXI means the first presentation of a
+transfer on the memory port, the host R channel or the interrupt stream. A
+transfer presented before cycle d+2 completes unchanged, because AXI does not
+allow a presented transfer to change, and it carries data of a TLP that
+passed every check. Every AW already issued gets its full W burst, and W
+beats of the contained port not yet presented carry no strobe.
+
+A contained port drops every further RX TLP and returns its credits, raises
+``link_disable``, and ends every outstanding tag. Every outstanding host
+request to the port is then answered once with the contained response
+(section 4.1). Queued non-posted requests and queued posted writes are
+discarded. BRESPs and read data of the port still outstanding on the memory
+port are taken and dropped, and their IDs and slots stay busy until then.
+
+9.3 Port states
+---------------
+
+Each port is in one of four states, shown in its STATUS register. The states
+are given in the following table.
+
+============  =============================================================
+State         Meaning
+============  =============================================================
+DOWN (0)      link not up, or waiting for the conditions to release it
+NORMAL (1)    link up, TLPs flow
+CONTAINED (2) an error of the trigger's classes was detected
+DRAINING (3)  link went down without containment, memory side draining
+============  =============================================================
+
+``link_disable`` is high after reset, after a containment and after a link
+down. It falls once all of the following hold: ``dl_up`` has been seen low
+since, the port's memory drain has ended, and, for a contained port, software
+has written the port's release bit. A release written before the other
+conditions hold is remembered. The port becomes NORMAL when ``dl_up`` rises
+while ``link_disable`` is low, and its credits start again from their initial
+values. ``dl_up`` falling while the port is NORMAL and ``link_disable`` is low
+is a surprise link down. It is a fatal error, and the port is flushed and
+drained even when its trigger is off.
+
+9.4 Containment bound
+---------------------
+
+With RREADY and BREADY high and the W data of accepted writes already in,
+every outstanding host request to a contained port is answered within 128
+cycles of detection, while the other port keeps streaming. The 60-beat cap
+of section 4.3 makes this reachable. A burst of more than 60 beats, taken
+only when its port owed nothing, needs 128 cycles plus its own length.
+
+10. Registers
+=============
+
+10.1 Access
+-----------
+
+The registers are 32 bits wide at byte offsets in a 4 KB space. PREADY is
+high in every access phase, so every access takes two cycles, and it is low
+while ``rst_n`` is low. An access to an unmapped address is answered with
+PSLVERR. A write honours PSTRB per byte. A write to a read-only register is
+ignored. Reserved bits read 0. A mode write takes effect for TLPs formed after
+it, and software changes MPS, MRRS and RCB only while the port's IDLE bit is
+set.
+
+10.2 Global registers
+---------------------
+
+The global registers are given in the following table.
+
+======  ===========  ======  =============================================
+Offset  Name         Access  Fields (reset 0 unless given)
+======  ===========  ======  =============================================
+0x000   ID           RO      534E_0100h
+0x004   ECAM         RW      [31] enable, [11:0] base address bits 39:28
+0x008   DB_BASE_LO   RW      [31:12] base address bits 31:12, [0] enable
+0x00C   DB_BASE_HI   RW      [7:0] base address bits 39:32
+0x010   DB_LIMIT_LO  RW      [31:12] last page address bits 31:12
+0x014   DB_LIMIT_HI  RW      [7:0] last page address bits 39:32
+0x018   IRQ_STATUS   RO      [p] port p has an unmasked error bit
+======  ===========  ======  =============================================
+
+10.3 Port registers
+-------------------
+
+The registers of port p start at 0x100 times (p + 1). They are given in the
+following table with offsets from that base.
+
+======  ===============  ======  ==========================================
+Offset  Name             Access  Fields
+======  ===============  ======  ==========================================
+0x00    CTRL             RW      [0] MPS (0: 128 B, 1: 256 B), [2:1] MRRS
+                                 (0: 128 B, 1: 256 B, 2 and 3: 512 B),
+                                 [3] RCB (0: 64 B, 1: 128 B), [4] RO_EN,
+                                 [5] IDO_EN, [6] CRS_VIS, [9:8] TRIGGER
+                                 (0: ANY_UNCOR, 1: FATAL_ONLY, 2 and 3:
+                                 OFF), [10] RESP_ONES; reset 0000_0004h
+0x04    BUS              RW      [7:0] secondary bus, [15:8] subordinate
+                                 bus
+0x08    REQ_ID           RW      [15:0] root port ID; reset 0008h (port 0),
+                                 0010h (port 1)
+0x0C    CTO              RW      [15:0] completion timeout in us, written
+                                 values clamped to 50 to 50,000; reset
+                                 50,000
+0x10    CRS_RETRY        RW      [7:0] CRS retry count; reset 8
+0x14    STATUS           RO      [0] link up, [1] contained, [3:2] state,
+                                 [4] idle, [5] release pending, [11:8]
+                                 INTA to INTD
+0x18    LINK_CTRL        WO      [0] write 1 to release a contained port
+0x1C    ERR_STATUS       W1C     [13:0] error bits of section 9.1
+0x20    ERR_MASK         RW      [13:0] 1 keeps the bit off ``irq_err``
+0x24    LOG_CTRL         RO/W1C  [0] log valid, write 1 to clear, [7:4]
+                                 logged error bit
+0x28    LOG_HDR0..3      RO      logged header DW0 to DW3, at 0x28, 0x2C,
+                                 0x30 and 0x34
+0x40    WIN0_CTRL        RW      [0] enable
+0x44    WIN0_BASE_LO     RW      [31:12] host base bits 31:12
+0x48    WIN0_BASE_HI     RW      [7:0] host base bits 39:32
+0x4C    WIN0_LIMIT_LO    RW      [31:12] host last page bits 31:12
+0x50    WIN0_LIMIT_HI    RW      [7:0] host last page bits 39:32
+0x54    WIN0_OFFSET_LO   RW      [31:12] PCIe offset bits 31:12
+0x58    WIN0_OFFSET_HI   RW      [31:0] PCIe offset bits 63:32
+0x60    WIN1_*           RW      window 1, same layout at 0x60 to 0x78
+======  ===============  ======  ==========================================
+
+The C header ``sw/snd_rc_regs.h`` gives the same map to software.
+
+11. Reset and Link Down
+=======================
+
+``rst_n`` resets all control state of the block. While it is low every
+valid and ready output is low, no port accepts a transfer, and PREADY is
+low. Outstanding AXI transactions are abandoned, so the system resets its
+interconnect together with the block. Because the link model keeps its own
+state, ``rst_n`` also acts as a link down of both ports: ``link_disable``
+comes out of reset high and the PCIe ports come up as described in section
+9.3. The host and register ports accept transfers in the first cycle after
+``rst_n`` rises, and a host request to a port that is not yet up is answered
+at once with the contained response of that port (SLVERR after reset).
+
+RX ``ready`` is high while the port's link is up and the block is out of
+reset, also when the port is contained, so that its TLPs are taken and
+dropped. After a reset or a link down, RX beats before the first ``sop`` are
+dropped.
+
+A link down of one port resets that port's transaction-layer state. Its
+queued requests are discarded, its outstanding host requests are answered
+with the contained response, its tags end, and its credits start again when
+the link returns. The other port is not affected.
+
+12. Targets
+===========
+
+The targets of the block are given in the following table. Cycle counts run
+from the handshake cycle to the first cycle the output is presented, with
+the far side ready.
+
+================================================  ==========  ==============
+Target                                            Figure      Measured by
+================================================  ==========  ==============
+AR handshake to first TX header beat, idle port   <= 6        make test
+Last completion beat to RLAST, idle port, reads   <= 4        make test
+of at most two beats in one completion beat
+Detection to no new presentation at AXI           2 cycles    make test
+Detection to every outstanding host request       <= 128      make test
+answered
+RX beats accepted during streaming DMA, both      >= 94 %     make test
+ports, 256-byte MemWr at 1.0 GB/s, BRESP 40
+cycles after WLAST, over the beats the line rate
+allows
+Clock, slow and fast corners of IHP SG13G2        80 MHz      make synth
+================================================  ==========  ==============
