@@ -14,7 +14,7 @@ PIP_PKGS  := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-pcie==0.2.16 \
 
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint test test-unit test-top elab model clean
+.PHONY: all setup lint test test-unit test-top elab model synth clean
 
 all: lint test elab
 
@@ -55,6 +55,23 @@ elab:
 # -----------------------------------------------------------------------------
 model:
 	$(MAKE) -C model
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing, IHP SG13G2
+# -----------------------------------------------------------------------------
+SYN_WORK := $(abspath $(BUILD)/synth)
+SYN_NET  := $(SYN_WORK)/results/ihp-sg13g2/snd_rc/base/1_2_yosys.v
+
+synth:
+	@mkdir -p $(SYN_WORK)
+	$(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
+	for corner in slow fast; do \
+	  SND_CORNER=$$corner SND_NETLIST=$(SYN_NET) SND_SDC=$(abspath syn/snd_rc.sdc) \
+	    sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  grep -E "^(corner|worst slack|tns)" $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	done
+	@grep -E "Chip area|cells$$" $(SYN_WORK)/reports/ihp-sg13g2/snd_rc/base/synth_stat.txt | tail -2
 
 clean:
 	rm -rf $(BUILD)

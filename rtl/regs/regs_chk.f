@@ -1,0 +1,1 @@
+rtl/regs/snd_regs_chk.sv

@@ -1,0 +1,24 @@
+# =============================================================================
+# snd_rc.sdc
+# 80 MHz core clock and port delays
+# =============================================================================
+
+set clk_period  12.5
+set in_max      4.0
+set in_min      0.5
+set out_max     4.0
+set out_min     0.5
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 0.25 [get_clocks clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+
+# Inputs and outputs, separate minimum and maximum delays
+set_input_delay  -max $in_max  -clock clk $data_inputs
+set_input_delay  -min $in_min  -clock clk $data_inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+set_load 0.01 [all_outputs]
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
