@@ -5,3 +5,4 @@
 -f rtl/dma/dma_chk.f
 -f rtl/cont/cont_chk.f
 -f rtl/regs/regs_chk.f
+-f rtl/top/top_chk.f
