@@ -1,0 +1,1 @@
+rtl/dma/snd_us_dma_chk.sv

@@ -21,9 +21,9 @@ module snd_ram_2p #(
   output logic [WIDTH-1:0]  rd_data
 );
 
+`ifdef SND_SRAM_MACROS
   localparam int BITS = DEPTH * WIDTH;
 
-`ifdef SND_SRAM_MACROS
   if (BITS > 4096) begin : g_macro
     // Macro columns, one DW each, so the DW mask becomes the column write enable
     for (genvar col = 0; col < COLS; col++) begin : g_col
