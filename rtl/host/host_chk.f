@@ -1,0 +1,1 @@
+rtl/host/snd_host_bridge_chk.sv

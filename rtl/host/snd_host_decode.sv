@@ -1,0 +1,123 @@
+// =============================================================================
+// snd_host_decode.sv
+// Window and ECAM decode of one address request
+// =============================================================================
+
+module snd_host_decode
+  import snd_pkg::*;
+  import snd_host_pkg::*;
+(
+  input  port_cfg_t [NUM_PORTS-1:0] port_cfg,
+  input  logic                      ecam_enable,
+  input  logic [11:0]               ecam_base,
+  input  logic [NUM_PORTS-1:0]      usable,
+
+  input  logic [HOST_ADDR_W-1:0]    addr,
+  input  logic [AXI_LEN_W-1:0]      len,
+  input  logic [2:0]                size,
+  input  logic [1:0]                burst,
+
+  output dec_t                      dec
+);
+
+  localparam int HITS = NUM_PORTS * NUM_WINDOWS;
+
+  logic [HITS-1:0]      win_hit;
+  logic [NUM_PORTS-1:0] cfg_route;
+  logic                 ecam_hit;
+  logic                 ecam_shape_ok;
+  logic                 win_any;
+  logic                 win_port;
+  logic [51:0]          win_offset;
+  logic                 cfg_any;
+  logic                 cfg_port;
+  logic                 cfg_type1;
+  logic [7:0]           bus;
+  logic [4:0]           device;
+
+  assign bus    = addr[27:20];
+  assign device = addr[19:15];
+
+  // Memory windows
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        win_hit[p*NUM_WINDOWS+w] = port_cfg[p].win[w].enable &&
+                                   (addr[39:12] >= port_cfg[p].win[w].base) &&
+                                   (addr[39:12] <= port_cfg[p].win[w].limit);
+      end
+    end
+  end
+
+  always_comb begin
+    win_any    = 1'b0;
+    win_port   = 1'b0;
+    win_offset = '0;
+    for (int i = HITS - 1; i >= 0; i--) begin
+      if (win_hit[i]) begin
+        win_any    = 1'b1;
+        win_port   = (i >= NUM_WINDOWS);
+        win_offset = port_cfg[i/NUM_WINDOWS].win[i%NUM_WINDOWS].offset;
+      end
+    end
+  end
+
+  // ECAM routing by bus number
+  assign ecam_hit      = ecam_enable && (addr[39:28] == ecam_base);
+  assign ecam_shape_ok = (len == '0) && (size <= 3'd2);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_route[p] = ((bus == port_cfg[p].sec_bus) && (bus != 8'd0) && (device == 5'd0)) ||
+                     ((bus > port_cfg[p].sec_bus) && (bus <= port_cfg[p].sub_bus));
+    end
+  end
+
+  always_comb begin
+    cfg_any   = 1'b0;
+    cfg_port  = 1'b0;
+    cfg_type1 = 1'b0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (cfg_route[p]) begin
+        cfg_any   = 1'b1;
+        cfg_port  = p[0];
+        cfg_type1 = (bus != port_cfg[p].sec_bus);
+      end
+    end
+  end
+
+  // Result in priority order
+  always_comb begin
+    dec            = '0;
+    dec.addr       = {24'd0, addr};
+    dec.local_kind = RK_DECERR;
+    if ((burst != AXI_BURST_INCR) || (size > 3'd3)) begin
+      dec.local_ans  = 1'b1;
+      dec.local_kind = RK_SLVERR;
+    end else if (ecam_hit) begin
+      if (!ecam_shape_ok) begin
+        dec.local_ans  = 1'b1;
+        dec.local_kind = RK_SLVERR;
+      end else if (!cfg_any) begin
+        dec.local_ans  = 1'b1;
+        dec.local_kind = RK_ONES;
+      end else begin
+        dec.port   = cfg_port;
+        dec.is_cfg = 1'b1;
+        dec.type1  = cfg_type1;
+      end
+    end else if (win_any) begin
+      dec.port = win_port;
+      dec.addr = {24'd0, addr} + {win_offset, 12'd0};
+    end else begin
+      dec.local_ans = 1'b1;
+    end
+
+    // A port that is not up answers with its contained response
+    if (!dec.local_ans && !usable[dec.port]) begin
+      dec.local_ans  = 1'b1;
+      dec.local_kind = port_cfg[dec.port].resp_ones ? RK_ONES : RK_SLVERR;
+    end
+  end
+
+endmodule

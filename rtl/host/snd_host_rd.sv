@@ -1,0 +1,474 @@
+// =============================================================================
+// snd_host_rd.sv
+// Read table, MRd splitter and R engine of one port
+// =============================================================================
+
+module snd_host_rd
+  import snd_pkg::*;
+  import snd_host_pkg::*;
+(
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  // Port state and modes
+  input  logic                   cut,
+  input  logic                   resp_ones,
+  input  mrrs_e                  mrrs,
+  input  logic [CRS_RETRY_W-1:0] crs_retry,
+  input  logic                   tick,
+
+  // Read table allocation
+  input  logic                   alloc_valid,
+  input  logic [HOST_ID_W-1:0]   alloc_id,
+  input  logic [63:0]            alloc_addr,
+  input  logic [AXI_LEN_W-1:0]   alloc_len,
+  input  logic [2:0]             alloc_size,
+  input  logic                   alloc_cfg,
+  input  logic                   alloc_type1,
+  output logic                   alloc_ready,
+  output logic [OWED_W-1:0]      owed,
+
+  // ID lookup
+  input  logic [HOST_ID_W-1:0]   query_id,
+  output logic                   id_hit,
+
+  // Requests toward the tag pool and NP queue
+  output logic                   spl_valid,
+  output np_req_t                spl_req,
+  input  logic                   spl_grant,
+  output logic                   rty_valid,
+  output np_req_t                rty_req,
+  input  logic                   rty_grant,
+
+  // Release from the tracker
+  input  logic                   rel_valid,
+  input  rel_status_e            rel_status,
+  input  logic [RING_LINE_W-1:0] rel_line,
+  input  logic [RING_SPAN_W-1:0] rel_lines,
+
+  // Completion ring read
+  output logic                   ring_rd_en,
+  output logic [RING_LINE_W-1:0] ring_rd_line,
+
+  // R beats
+  output logic                   beat_valid,
+  output rbeat_t                 beat,
+  input  logic                   beat_take,
+  input  logic                   beat_done,
+
+  output logic                   empty
+);
+
+  localparam int PTR_W  = RT_IDX_W + 1;
+  localparam int RPTR_W = RING_LINE_W + 1;
+
+  // ===========================================================================
+  // Read table
+  // ===========================================================================
+  logic [HOST_ID_W-1:0]   rt_id         [RT_DEPTH];
+  logic [63:0]            rt_addr       [RT_DEPTH];
+  logic [BURST_OFF_W-1:0] rt_end        [RT_DEPTH];
+  logic [AXI_LEN_W-1:0]   rt_len        [RT_DEPTH];
+  logic [2:0]             rt_size       [RT_DEPTH];
+  logic [3:0]             rt_be         [RT_DEPTH];
+  logic [RING_LINE_W-1:0] rt_first_line [RT_DEPTH];
+  logic [7:0]             rt_lines      [RT_DEPTH];
+  logic [RT_DEPTH-1:0]    rt_cfg;
+  logic [RT_DEPTH-1:0]    rt_type1;
+  logic [RT_DEPTH-1:0]    rt_cont;
+  logic [RT_DEPTH-1:0]    rt_live;
+
+  logic [PTR_W-1:0]       count;
+  logic [PTR_W-1:0]       tail_q;
+  logic [PTR_W-1:0]       issue_q;
+  logic [PTR_W-1:0]       head_q;
+  logic                   alloc_fire;
+  logic [OWED_W-1:0]      owed_q;
+
+  assign count       = tail_q - head_q;
+  assign empty       = (count == '0);
+  assign alloc_ready = (count != PTR_W'($unsigned(RT_DEPTH)));
+  assign alloc_fire  = alloc_valid && alloc_ready;
+  assign owed        = owed_q;
+
+  always_comb begin
+    for (int i = 0; i < RT_DEPTH; i++) begin
+      logic [RT_IDX_W-1:0] offset;
+      offset       = RT_IDX_W'($unsigned(i)) - head_q[RT_IDX_W-1:0];
+      rt_live[i] = ({1'b0, offset} < count);
+    end
+  end
+
+  always_comb begin
+    id_hit = 1'b0;
+    for (int i = 0; i < RT_DEPTH; i++) begin
+      if (rt_live[i] && (rt_id[i] == query_id)) begin
+        id_hit = 1'b1;
+      end
+    end
+  end
+
+  // Burst end offset, the address aligned to the beat size plus the beats
+  logic [BURST_OFF_W-1:0] alloc_end;
+  logic [7:0]             alloc_lanes;
+  logic [3:0]             alloc_be;
+
+  always_comb begin
+    logic [BURST_OFF_W-1:0] step;
+    logic [BURST_OFF_W-1:0] first;
+    step      = BURST_OFF_W'(1'b1) << alloc_size;
+    first     = {1'b0, alloc_addr[11:0]} & ~(step - 1'b1);
+    alloc_end = first + ((BURST_OFF_W'(alloc_len) + 1'b1) << alloc_size);
+  end
+
+  // Configuration byte enables, the beat's bytes inside its DW
+  assign alloc_lanes = beat_lanes(alloc_addr[2:0], alloc_size);
+  assign alloc_be    = alloc_addr[2] ? alloc_lanes[7:4] : alloc_lanes[3:0];
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      rt_id[tail_q[RT_IDX_W-1:0]]   <= alloc_id;
+      rt_addr[tail_q[RT_IDX_W-1:0]] <= alloc_addr;
+      rt_end[tail_q[RT_IDX_W-1:0]]  <= alloc_end;
+      rt_len[tail_q[RT_IDX_W-1:0]]  <= alloc_len;
+      rt_size[tail_q[RT_IDX_W-1:0]] <= alloc_size;
+      rt_be[tail_q[RT_IDX_W-1:0]]   <= alloc_be;
+    end
+  end
+
+  // ===========================================================================
+  // MRd splitter
+  // ===========================================================================
+  logic [RT_IDX_W-1:0]    ent;
+  logic                   spl_has;
+  logic                   spl_skip;
+  logic                   spl_fresh_q;
+  logic [BURST_OFF_W-1:0] spl_cur_q;
+  logic [BURST_OFF_W-1:0] spl_cur;
+  logic [BURST_OFF_W-1:0] spl_mend;
+  logic [5:0]             spl_nlines;
+  logic                   spl_done;
+  logic [RPTR_W-1:0]      ring_alloc_q;
+  logic [RPTR_W-1:0]      ring_free_q;
+  logic [RPTR_W-1:0]      ring_room;
+
+  assign ent       = issue_q[RT_IDX_W-1:0];
+  assign spl_has   = (issue_q != tail_q);
+  assign spl_cur   = spl_fresh_q ? {1'b0, rt_addr[ent][11:0]} : spl_cur_q;
+  assign ring_room = RPTR_W'($unsigned(RING_LINES)) - (ring_alloc_q - ring_free_q);
+
+  always_comb begin
+    logic [BURST_OFF_W-1:0] mask;
+    logic [BURST_OFF_W-1:0] boundary;
+    logic [BURST_OFF_W-1:0] last_byte;
+    logic [9:0]             dw_count;
+    logic [3:0]             first_be;
+    logic [3:0]             last_be;
+
+    case (mrrs)
+      MRRS_128: mask = BURST_OFF_W'(8'd127);
+      MRRS_256: mask = BURST_OFF_W'(8'd255);
+      MRRS_512: mask = BURST_OFF_W'(9'd511);
+      default:  mask = BURST_OFF_W'(9'd511);
+    endcase
+    boundary   = (spl_cur | mask) + 1'b1;
+    spl_mend   = (rt_end[ent] < boundary) ? rt_end[ent] : boundary;
+    last_byte  = spl_mend - 1'b1;
+    dw_count   = 10'(last_byte[12:2] - spl_cur[12:2] + 11'd1);
+    first_be   = 4'hF << spl_cur[1:0];
+    last_be    = 4'hF >> (2'd3 - last_byte[1:0]);
+    spl_done   = rt_cfg[ent] || (spl_mend == rt_end[ent]);
+    spl_nlines = rt_cfg[ent] ? 6'd1 : 6'(last_byte[12:4] - spl_cur[12:4] + 9'd1);
+
+    spl_req       = '0;
+    spl_req.entry = ent;
+    spl_req.line  = ring_alloc_q[RING_LINE_W-1:0];
+    if (rt_cfg[ent]) begin
+      spl_req.kind  = NP_CFGRD;
+      spl_req.type1 = rt_type1[ent];
+      spl_req.dw_addr = rt_addr[ent][63:2];
+      spl_req.len   = 10'd1;
+      spl_req.fbe   = rt_be[ent];
+      spl_req.bytes = MRD_BYTES_W'(4);
+      spl_req.vid   = (rt_addr[ent][11:2] == 10'd0) && (rt_be[ent][1:0] == 2'b11);
+    end else begin
+      spl_req.kind  = NP_MRD;
+      spl_req.dw_addr = {rt_addr[ent][63:12], spl_cur[11:2]};
+      spl_req.len   = dw_count;
+      spl_req.fbe   = (dw_count == 10'd1) ? (first_be & last_be) : first_be;
+      spl_req.lbe   = (dw_count == 10'd1) ? 4'd0 : last_be;
+      spl_req.bytes = MRD_BYTES_W'(spl_mend - spl_cur);
+      spl_req.lower = spl_cur[6:0];
+    end
+  end
+
+  // Entries answered by containment need no request
+  assign spl_skip  = spl_has && (cut || rt_cont[ent]);
+  assign spl_valid = spl_has && !cut && !rt_cont[ent] &&
+                     (RPTR_W'(spl_nlines) <= ring_room);
+
+  // ===========================================================================
+  // R engine
+  // ===========================================================================
+  logic [RT_IDX_W-1:0]    h;
+  logic                   r_has;
+  logic                   r_fresh_q;
+  logic [11:0]            r_addr_q;
+  logic [7:0]             r_off_q;
+  logic [AXI_LEN_W-1:0]   r_beat_q;
+  logic [11:0]            r_addr;
+  logic [7:0]             r_off;
+  logic [RING_LINE_W-1:0] r_line;
+  logic                   r_alloc_ok;
+  logic                   r_cont;
+  logic                   r_rel_hit;
+  logic                   r_seen;
+  cst_e                   r_st;
+  logic [BURST_OFF_W-1:0] r_next;
+  logic                   r_line_change;
+  logic                   r_free;
+  logic                   r_retire;
+
+  logic [RING_LINES-1:0]  line_valid_q;
+  cst_e                   line_st [RING_LINES];
+
+  function automatic cst_e rel_cst(input rel_status_e status);
+    case (status)
+      REL_OK:      return ST_OK;
+      REL_UR:      return ST_UR;
+      REL_CRS:     return ST_CRS;
+      REL_CA:      return ST_ERR;
+      REL_POISON:  return ST_ERR;
+      REL_TIMEOUT: return ST_ERR;
+      default:     return ST_ERR;
+    endcase
+  endfunction
+
+  assign h          = head_q[RT_IDX_W-1:0];
+  assign r_has      = (head_q != tail_q);
+  assign r_addr     = r_fresh_q ? rt_addr[h][11:0] : r_addr_q;
+  assign r_off      = r_fresh_q ? 8'd0 : r_off_q;
+  assign r_line     = rt_first_line[h] + (rt_cfg[h] ? 8'd0 : r_off);
+  assign r_alloc_ok = (r_off < rt_lines[h]);
+  assign r_cont     = cut || rt_cont[h];
+
+  // Release bypass, so a line released this cycle can be read at once
+  assign r_rel_hit = rel_valid && !cut &&
+                     ((r_line - rel_line) < RING_LINE_W'(rel_lines));
+  assign r_seen    = r_alloc_ok && (line_valid_q[r_line] || r_rel_hit);
+  assign r_st      = line_valid_q[r_line] ? line_st[r_line] : rel_cst(rel_status);
+
+  always_comb begin
+    beat             = '0;
+    beat.id          = rt_id[h];
+    beat.last        = (r_beat_q == rt_len[h]);
+    beat.short_burst = (rt_len[h] <= AXI_LEN_W'(1'b1));
+    beat.half        = r_addr[3];
+    beat.cfg         = rt_cfg[h];
+    if (r_cont) begin
+      beat.kind = resp_ones ? RK_ONES : RK_SLVERR;
+    end else begin
+      case (r_st)
+        ST_OK:   beat.kind = RK_DATA;
+        ST_UR:   beat.kind = rt_cfg[h] ? RK_ONES : RK_SLVERR;
+        ST_ERR:  beat.kind = RK_SLVERR;
+        ST_CRS:  beat.kind = RK_SLVERR;
+        default: beat.kind = RK_SLVERR;
+      endcase
+    end
+  end
+
+  assign beat_valid = r_has && (r_cont || (r_seen && (r_st != ST_CRS)));
+
+  always_comb begin
+    logic [BURST_OFF_W-1:0] step;
+    logic [BURST_OFF_W-1:0] aligned;
+    step          = BURST_OFF_W'(1'b1) << rt_size[h];
+    aligned       = {1'b0, r_addr} & ~(step - 1'b1);
+    r_next        = aligned + step;
+    r_line_change = !rt_cfg[h] && (r_next[12:4] != {1'b0, r_addr[11:4]});
+  end
+
+  // A line is freed when its last beat leaves, only if it was ever allocated
+  assign r_free       = beat_take && (beat.last || r_line_change) && r_alloc_ok;
+  assign r_retire     = beat_take && beat.last;
+  assign ring_rd_en   = beat_take && (beat.kind == RK_DATA);
+  assign ring_rd_line = r_line;
+
+  // ===========================================================================
+  // CRS retry of the head configuration read
+  // ===========================================================================
+  logic                   crs_seen;
+  logic                   crs_again;
+  logic [CRS_RETRY_W-1:0] crs_count_q;
+  logic                   crs_wait_q;
+  logic                   crs_due_q;
+
+  assign crs_seen  = r_has && !r_cont && rt_cfg[h] && r_alloc_ok &&
+                     line_valid_q[r_line] && (line_st[r_line] == ST_CRS);
+  assign crs_again = (crs_count_q < crs_retry);
+  assign rty_valid = crs_due_q && !cut;
+
+  always_comb begin
+    rty_req       = '0;
+    rty_req.kind  = NP_CFGRD;
+    rty_req.type1 = rt_type1[h];
+    rty_req.dw_addr = rt_addr[h][63:2];
+    rty_req.len   = 10'd1;
+    rty_req.fbe   = rt_be[h];
+    rty_req.entry = h;
+    rty_req.line  = rt_first_line[h];
+    rty_req.bytes = MRD_BYTES_W'(4);
+    rty_req.vid   = (rt_addr[h][11:2] == 10'd0) && (rt_be[h][1:0] == 2'b11);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || r_retire || cut) begin
+      crs_count_q <= '0;
+      crs_wait_q  <= 1'b0;
+      crs_due_q   <= 1'b0;
+    end else begin
+      if (crs_seen && crs_again) begin
+        crs_count_q <= crs_count_q + 1'b1;
+        crs_wait_q  <= 1'b1;
+      end else if (crs_wait_q && tick) begin
+        crs_wait_q <= 1'b0;
+        crs_due_q  <= 1'b1;
+      end
+      if (rty_grant) begin
+        crs_due_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ring line progress
+  // ===========================================================================
+  logic [RING_LINES-1:0] line_set;
+  logic [RING_LINES-1:0] line_clear;
+
+  always_comb begin
+    for (int i = 0; i < RING_LINES; i++) begin
+      line_set[i] = rel_valid && !cut &&
+                    ((RING_LINE_W'($unsigned(i)) - rel_line) < RING_LINE_W'(rel_lines));
+    end
+    line_clear = '0;
+    if (r_free || (crs_seen && crs_again)) begin
+      line_clear[r_line] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid_q <= '0;
+    end else begin
+      line_valid_q <= (line_valid_q | line_set) & ~line_clear;
+    end
+  end
+
+  // Retries exhausted turn the CRS into UR in place
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RING_LINES; i++) begin
+      if (line_set[i]) begin
+        line_st[i] <= rel_cst(rel_status);
+      end
+    end
+    if (crs_seen && !crs_again) begin
+      line_st[r_line] <= ST_UR;
+    end
+  end
+
+  // ===========================================================================
+  // Pointers and per-entry state
+  // ===========================================================================
+  logic             issue_adv;
+  logic [PTR_W-1:0] issue_next;
+
+  assign issue_adv  = spl_skip || (spl_grant && spl_done);
+  assign issue_next = issue_q + PTR_W'(issue_adv);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_q       <= '0;
+      issue_q      <= '0;
+      head_q       <= '0;
+      spl_fresh_q  <= 1'b1;
+      spl_cur_q    <= '0;
+      ring_alloc_q <= '0;
+      ring_free_q  <= '0;
+      r_fresh_q    <= 1'b1;
+      r_addr_q     <= '0;
+      r_off_q      <= '0;
+      r_beat_q     <= '0;
+      owed_q       <= '0;
+      rt_cfg       <= '0;
+      rt_type1     <= '0;
+      rt_cont      <= '0;
+      for (int i = 0; i < RT_DEPTH; i++) begin
+        rt_first_line[i] <= '0;
+        rt_lines[i]      <= '0;
+      end
+    end else begin
+      // Allocation
+      if (alloc_fire) begin
+        tail_q                               <= tail_q + 1'b1;
+        rt_cfg[tail_q[RT_IDX_W-1:0]]         <= alloc_cfg;
+        rt_type1[tail_q[RT_IDX_W-1:0]]       <= alloc_type1;
+        rt_lines[tail_q[RT_IDX_W-1:0]]       <= '0;
+      end
+
+      // Sticky contained mark, new entries start clear
+      for (int i = 0; i < RT_DEPTH; i++) begin
+        if (alloc_fire && (tail_q[RT_IDX_W-1:0] == RT_IDX_W'($unsigned(i)))) begin
+          rt_cont[i] <= 1'b0;
+        end else if (cut && rt_live[i]) begin
+          rt_cont[i] <= 1'b1;
+        end
+      end
+
+      // Splitter progress
+      if (spl_grant) begin
+        ring_alloc_q <= ring_alloc_q + RPTR_W'(spl_nlines);
+        rt_lines[ent] <= rt_lines[ent] + 8'(spl_nlines);
+        if (spl_fresh_q) begin
+          rt_first_line[ent] <= ring_alloc_q[RING_LINE_W-1:0];
+        end
+        spl_cur_q <= spl_mend;
+      end
+      if (issue_adv) begin
+        spl_fresh_q <= 1'b1;
+      end else if (spl_grant) begin
+        spl_fresh_q <= 1'b0;
+      end
+
+      // An entry answered before it was issued drags the issue pointer along
+      if (r_retire && (issue_q == head_q) && !issue_adv) begin
+        issue_q     <= issue_q + 1'b1;
+        spl_fresh_q <= 1'b1;
+      end else begin
+        issue_q <= issue_next;
+      end
+
+      // R progress
+      if (beat_take) begin
+        r_fresh_q <= 1'b0;
+        r_addr_q  <= r_next[11:0];
+        r_off_q   <= r_off + 8'(r_line_change);
+        r_beat_q  <= r_beat_q + 1'b1;
+      end
+      if (r_retire) begin
+        head_q    <= head_q + 1'b1;
+        r_fresh_q <= 1'b1;
+        r_off_q   <= '0;
+        r_beat_q  <= '0;
+      end
+      if (r_free) begin
+        ring_free_q <= ring_free_q + 1'b1;
+      end
+
+      // Owed beats
+      owed_q <= owed_q + (alloc_fire ? OWED_W'(alloc_len) + 1'b1 : '0) - OWED_W'(beat_done);
+    end
+  end
+
+endmodule
