@@ -1,0 +1,1 @@
+rtl/cont/snd_containment_chk.sv

@@ -1,0 +1,1 @@
+rtl/rx/snd_rx_check_chk.sv

@@ -1,0 +1,207 @@
+// =============================================================================
+// snd_rx_check_chk.sv
+// Receive handshake, posted queue and credit assertions
+// =============================================================================
+
+module snd_rx_check_chk
+  import snd_pkg::*;
+  import snd_rx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic link_up,
+    input logic link_up_q,
+
+    input logic rx_ready,
+
+    input logic rxc_valid,
+    input logic rxc_sop,
+    input logic rxc_eop,
+
+    input logic                  post_valid,
+    input logic                  post_ready,
+    input logic [ TLP_HDR_W-1:0] post_hdr,
+    input logic [PRX_HALF_W-1:0] post_base,
+    input logic                  post_free,
+    input logic                  post_push,
+    input logic                  buf_wr_en,
+    input logic [PRX_HALF_W-1:0] buf_wr_half,
+    input logic [PRX_HALF_W-1:0] next_base,
+    input logic [ PH_USED_W-1:0] ph_used,
+    input logic [ PD_USED_W-1:0] pd_used,
+
+    input logic np_valid,
+    input logic np_free,
+
+    input logic                 in_progress,
+    input logic [ FC_HDR_W-1:0] ph_alloc,
+    input logic [FC_DATA_W-1:0] pd_alloc,
+    input logic [ FC_HDR_W-1:0] nph_alloc,
+    input logic [FC_DATA_W-1:0] npd_alloc,
+    input logic [ FC_HDR_W-1:0] ph_rcvd,
+    input logic [FC_DATA_W-1:0] pd_rcvd,
+    input logic [ FC_HDR_W-1:0] nph_rcvd,
+    input logic [FC_DATA_W-1:0] npd_rcvd,
+
+    input err_vec_t err
+);
+
+  localparam int SLOT_W = $clog2(PRX_HDRS) + 1;
+
+  logic                  rxc_open;
+  logic [    SLOT_W-1:0] shown;
+  logic [  FC_HDR_W-1:0] np_held;
+  logic [  FC_HDR_W-1:0] np_outstanding;
+  logic                  settled;
+  logic [  FC_HDR_W-1:0] ph_balance;
+  logic [ FC_DATA_W-1:0] pd_balance;
+  logic [  FC_HDR_W-1:0] nph_balance;
+  logic [PRX_HALF_W-1:0] write_offset;
+  logic [ PD_USED_W-1:0] pd_free;
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rxc_open <= 1'b0;
+      shown    <= '0;
+      np_held  <= '0;
+    end else begin
+      if (rxc_valid) begin
+        rxc_open <= !rxc_eop;
+      end
+      shown   <= shown + SLOT_W'(post_valid && post_ready) - SLOT_W'(post_free);
+      np_held <= np_held + FC_HDR_W'(np_valid) - FC_HDR_W'(np_free);
+    end
+  end
+
+  // Credits still held by the partner's TLPs once no TLP is in the register
+  assign settled        = link_up && link_up_q && !in_progress;
+  assign np_outstanding = np_held + FC_HDR_W'(np_valid);
+  assign ph_balance     = ph_alloc - ph_rcvd + FC_HDR_W'(ph_used);
+  assign pd_balance     = pd_alloc - pd_rcvd + FC_DATA_W'(pd_used);
+  assign nph_balance    = nph_alloc - nph_rcvd + np_outstanding;
+  assign write_offset   = buf_wr_half - next_base;
+  assign pd_free        = PD_USED_W'(ADV_PD) - pd_used;
+
+`ifndef FORMAL
+  // ===========================================================================
+  // Receive handshake and completion framing
+  // ===========================================================================
+  a_rx_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !rx_ready);
+
+  a_rx_ready_link :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready == link_up);
+
+  a_rxc_sop_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) rxc_valid && rxc_sop |-> !rxc_open);
+
+  a_rxc_body_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rxc_valid && !rxc_sop |-> rxc_open);
+
+  a_rxc_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !rxc_valid && !np_valid && !post_valid);
+
+  a_err_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err));
+
+  // ===========================================================================
+  // Posted queue handshake and FIFO rules
+  // ===========================================================================
+  a_post_stable :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    post_valid && !post_ready |=> post_valid && $stable(
+      post_hdr
+  ) && $stable(
+      post_base
+  ));
+
+  a_post_free_after_show :
+  assert property (@(posedge clk) disable iff (!rst_n) post_free |-> shown != '0);
+
+  a_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) post_push |-> ph_used < PH_USED_W'(ADV_PH));
+
+  a_free_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) post_free |-> ph_used != '0);
+
+  a_write_in_free_space :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    buf_wr_en |-> PD_USED_W'(write_offset) < pd_free
+  );
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+  a_ph_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) ph_used <= PH_USED_W'(ADV_PH));
+
+  a_pd_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_used <= PD_USED_W'(ADV_PD));
+
+  a_ph_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> ph_balance == ADV_PH);
+
+  a_pd_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> pd_balance == ADV_PD);
+
+  a_nph_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> nph_balance == ADV_NPH);
+
+  a_npd_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> npd_alloc - npd_rcvd == ADV_NPD);
+
+`else
+  // Immediate forms of the credit invariant for SymbiYosys
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (ph_used <= PH_USED_W'(ADV_PH));
+      assert (pd_used <= PD_USED_W'(ADV_PD));
+      if (settled) begin
+        assert (ph_balance == ADV_PH);
+        assert (pd_balance == ADV_PD);
+        assert (npd_alloc - npd_rcvd == ADV_NPD);
+      end
+    end
+  end
+`endif
+
+endmodule
+
+bind snd_rx_check snd_rx_check_chk u_rx_check_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .link_up    (ctl.link_up),
+    .link_up_q  (link_up_q),
+    .rx_ready   (rx.ready),
+    .rxc_valid  (rxc.valid),
+    .rxc_sop    (rxc.sop),
+    .rxc_eop    (rxc.eop),
+    .post_valid (post.valid),
+    .post_ready (post.ready),
+    .post_hdr   (post.hdr),
+    .post_base  (post.base),
+    .post_free  (post.free),
+    .post_push  (post_push),
+    .buf_wr_en  (buf_wr_en),
+    .buf_wr_half(buf_wr_half),
+    .next_base  (next_base),
+    .ph_used    (ph_used),
+    .pd_used    (pd_used),
+    .np_valid   (np.valid),
+    .np_free    (np.free),
+    .in_progress(s1_valid || s1_open_q),
+    .ph_alloc   (fc_ph_alloc),
+    .pd_alloc   (fc_pd_alloc),
+    .nph_alloc  (fc_nph_alloc),
+    .npd_alloc  (fc_npd_alloc),
+    .ph_rcvd    (ph_rcvd),
+    .pd_rcvd    (pd_rcvd),
+    .nph_rcvd   (nph_rcvd),
+    .npd_rcvd   (npd_rcvd),
+    .err        (err.err)
+);
