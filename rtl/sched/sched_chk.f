@@ -1,0 +1,1 @@
+rtl/sched/snd_ds_sched_chk.sv

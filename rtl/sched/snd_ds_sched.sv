@@ -36,4 +36,478 @@ module snd_ds_sched
   output logic                 idle
 );
 
+  // Arbiter slots
+  localparam int SRC_P   = 0;
+  localparam int SRC_NP  = 1;
+  localparam int SRC_CPL = 2;
+  localparam int SRCS    = 3;
+
+  typedef enum logic [1:0] {
+    CUR_NONE = 2'd0,
+    CUR_P    = 2'd1,
+    CUR_CPL  = 2'd2
+  } cur_e;
+
+  // Data credits of a TLP, one per 16 payload bytes
+  function automatic logic [FC_DATA_W-1:0] data_credits(input logic [TLP_HDR_W-1:0] hdr);
+    logic [10:0] dws;
+    dws = (hdr_length(hdr) == '0) ? 11'd1024 : {1'b0, hdr_length(hdr)};
+    if (!hdr_has_data(hdr)) begin
+      return '0;
+    end
+    return FC_DATA_W'((dws + 11'd3) >> 2);
+  endfunction
+
+  // ===========================================================================
+  // Link and port state
+  // ===========================================================================
+  logic link_up_q;
+  logic link_rise;
+  logic grant_ok;
+  logic out_load;
+  logic out_valid_q;
+
+  assign link_rise = ctl.link_up && !link_up_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= ctl.link_up;
+    end
+  end
+
+  // ===========================================================================
+  // Posted queue
+  // ===========================================================================
+  logic                  p_head_valid;
+  logic [TLP_HDR_W-1:0]  p_head_hdr;
+  logic                  p_take;
+  logic                  p_line_valid;
+  logic                  p_line_eop;
+  logic [TLP_KEEP_W-1:0] p_line_keep;
+  logic [TLP_DATA_W-1:0] p_line_data;
+  logic                  p_line_pop;
+  logic                  p_commit;
+  logic                  p_discard;
+  logic                  p_waiting;
+  logic                  p_empty;
+  logic [SEQ_W-1:0]      p_enq;
+  logic [SEQ_W-1:0]      p_granted;
+
+  snd_ds_pq u_pq (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .active     (ctl.active),
+    .flush      (ctl.flush),
+    .p_req      (p_req),
+    .head_valid (p_head_valid),
+    .head_hdr   (p_head_hdr),
+    .take       (p_take),
+    .line_valid (p_line_valid),
+    .line_eop   (p_line_eop),
+    .line_keep  (p_line_keep),
+    .line_data  (p_line_data),
+    .line_pop   (p_line_pop),
+    .commit     (p_commit),
+    .discard    (p_discard),
+    .waiting    (p_waiting),
+    .empty      (p_empty)
+  );
+
+  // Enqueue and grant counts, discarded TLPs count as granted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_enq     <= '0;
+      p_granted <= '0;
+    end else begin
+      p_enq     <= p_enq + SEQ_W'(p_commit);
+      p_granted <= p_granted + SEQ_W'(p_take || p_discard);
+    end
+  end
+
+  // ===========================================================================
+  // Non-posted queue
+  // ===========================================================================
+  localparam int NP_CNT_W = $clog2(NPQ_DEPTH + 1);
+
+  logic                  np_full;
+  logic                  np_push;
+  logic                  np_drop;
+  logic                  np_head_valid;
+  logic                  np_head_eligible;
+  logic [TLP_HDR_W-1:0]  np_head_hdr;
+  logic [31:0]           np_head_data;
+  logic [TLP_KEEP_W-1:0] np_head_keep;
+  logic                  np_take;
+  logic [NP_CNT_W-1:0]   np_count;
+
+  // Requests that meet a flush or an inactive port are taken and dropped
+  assign np_drop      = ctl.flush || !ctl.active;
+  assign np_req.ready = rst_n && (!np_full || np_drop);
+  assign np_push      = np_req.valid && np_req.ready && !np_drop;
+
+  snd_ds_npq u_npq (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (ctl.flush),
+    .push          (np_push),
+    .push_hdr      (np_req.hdr),
+    .push_data     (np_req.data[31:0]),
+    .push_keep     (np_req.keep),
+    .push_stamp    (p_enq),
+    .full          (np_full),
+    .p_granted     (p_granted),
+    .head_valid    (np_head_valid),
+    .head_eligible (np_head_eligible),
+    .head_hdr      (np_head_hdr),
+    .head_data     (np_head_data),
+    .head_keep     (np_head_keep),
+    .pop           (np_take),
+    .count         (np_count)
+  );
+
+  // ===========================================================================
+  // Completion head
+  // ===========================================================================
+  cur_e             cur_q;
+  logic             cpl_head;
+  logic             cpl_seen_q;
+  logic             cpl_met_q;
+  logic [SEQ_W-1:0] cpl_stamp_q;
+  logic [SEQ_W-1:0] cpl_stamp;
+  logic             cpl_reached;
+  logic             cpl_relaxed;
+  logic             cpl_eligible;
+  logic             cpl_take;
+
+  // Stamp taken in the cycle a completion first shows its sop
+  assign cpl_head     = cpl.valid && cpl.sop && (cur_q != CUR_CPL);
+  assign cpl_stamp    = cpl_seen_q ? cpl_stamp_q : p_enq;
+  assign cpl_reached  = seq_reached(p_granted, cpl_stamp);
+  assign cpl_relaxed  = hdr_ro(cpl.hdr) && cfg.port[PORT].ro_en;
+  assign cpl_eligible = cpl_met_q || cpl_reached || cpl_relaxed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_seen_q <= 1'b0;
+      cpl_met_q  <= 1'b0;
+    end else if (cpl_take || !cpl_head) begin
+      cpl_seen_q <= 1'b0;
+      cpl_met_q  <= 1'b0;
+    end else begin
+      cpl_seen_q <= 1'b1;
+      cpl_met_q  <= cpl_met_q || cpl_reached;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_head && !cpl_seen_q) begin
+      cpl_stamp_q <= p_enq;
+    end
+  end
+
+  // ===========================================================================
+  // Credit check
+  // ===========================================================================
+  logic [FC_HDR_W-1:0]  ph_used;
+  logic [FC_DATA_W-1:0] pd_used;
+  logic [FC_HDR_W-1:0]  nph_used;
+  logic [FC_DATA_W-1:0] npd_used;
+  logic [FC_HDR_W-1:0]  cplh_used;
+  logic [FC_DATA_W-1:0] cpld_used;
+  logic [FC_DATA_W-1:0] p_need;
+  logic [FC_DATA_W-1:0] np_need;
+  logic [FC_DATA_W-1:0] cpl_need;
+  logic                 ph_ok;
+  logic                 pd_ok;
+  logic                 nph_ok;
+  logic                 npd_ok;
+  logic                 cplh_ok;
+  logic                 cpld_ok;
+
+  assign p_need   = data_credits(p_head_hdr);
+  assign np_need  = data_credits(np_head_hdr);
+  assign cpl_need = data_credits(cpl.hdr);
+
+  snd_fc_check #(.W(FC_HDR_W)) u_ph_check (
+    .infinite (fc_inf[FC_PH]),
+    .limit    (fc_ph_limit),
+    .consumed (ph_used),
+    .needed   (FC_HDR_W'(1)),
+    .ok       (ph_ok)
+  );
+
+  snd_fc_check #(.W(FC_DATA_W)) u_pd_check (
+    .infinite (fc_inf[FC_PD]),
+    .limit    (fc_pd_limit),
+    .consumed (pd_used),
+    .needed   (p_need),
+    .ok       (pd_ok)
+  );
+
+  snd_fc_check #(.W(FC_HDR_W)) u_nph_check (
+    .infinite (fc_inf[FC_NPH]),
+    .limit    (fc_nph_limit),
+    .consumed (nph_used),
+    .needed   (FC_HDR_W'(1)),
+    .ok       (nph_ok)
+  );
+
+  snd_fc_check #(.W(FC_DATA_W)) u_npd_check (
+    .infinite (fc_inf[FC_NPD]),
+    .limit    (fc_npd_limit),
+    .consumed (npd_used),
+    .needed   (np_need),
+    .ok       (npd_ok)
+  );
+
+  snd_fc_check #(.W(FC_HDR_W)) u_cplh_check (
+    .infinite (fc_inf[FC_CPLH]),
+    .limit    (fc_cplh_limit),
+    .consumed (cplh_used),
+    .needed   (FC_HDR_W'(1)),
+    .ok       (cplh_ok)
+  );
+
+  snd_fc_check #(.W(FC_DATA_W)) u_cpld_check (
+    .infinite (fc_inf[FC_CPLD]),
+    .limit    (fc_cpld_limit),
+    .consumed (cpld_used),
+    .needed   (cpl_need),
+    .ok       (cpld_ok)
+  );
+
+  // Consumed counters restart with the partner's limits at link up
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_rise) begin
+      ph_used   <= '0;
+      pd_used   <= '0;
+      nph_used  <= '0;
+      npd_used  <= '0;
+      cplh_used <= '0;
+      cpld_used <= '0;
+    end else begin
+      if (p_take) begin
+        ph_used <= ph_used + 1'b1;
+        pd_used <= pd_used + p_need;
+      end
+      if (np_take) begin
+        nph_used <= nph_used + 1'b1;
+        npd_used <= npd_used + np_need;
+      end
+      if (cpl_take) begin
+        cplh_used <= cplh_used + 1'b1;
+        cpld_used <= cpld_used + cpl_need;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+  logic [SRCS-1:0] req;
+  logic [SRCS-1:0] grant;
+
+  assign req[SRC_P]   = p_head_valid && ph_ok && pd_ok;
+  assign req[SRC_NP]  = np_head_valid && np_head_eligible && nph_ok && npd_ok;
+  assign req[SRC_CPL] = cpl_head && cpl_eligible && cplh_ok && cpld_ok;
+
+  // A new TLP starts once the last one has loaded its eop beat, and not in
+  // the cycle the consumed counters restart
+  assign out_load = !out_valid_q || tx.ready;
+  assign grant_ok = (cur_q == CUR_NONE) && out_load && ctl.active && !ctl.flush && link_up_q;
+
+  snd_rr_arb #(
+    .N (SRCS)
+  ) u_arb (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .req     (req),
+    .advance (grant_ok),
+    .grant   (grant)
+  );
+
+  assign p_take   = grant_ok && grant[SRC_P];
+  assign np_take  = grant_ok && grant[SRC_NP];
+  assign cpl_take = grant_ok && grant[SRC_CPL];
+
+  // ===========================================================================
+  // TX output register
+  // ===========================================================================
+  logic                  cont_p;
+  logic                  cont_cpl;
+  logic                  load;
+  logic                  load_sop;
+  logic                  load_eop;
+  logic                  load_np;
+  logic [TLP_HDR_W-1:0]  load_hdr;
+  logic [TLP_DATA_W-1:0] load_data;
+  logic [TLP_KEEP_W-1:0] load_keep;
+  logic                  out_sop_q;
+  logic                  out_eop_q;
+  logic                  out_np_q;
+  logic [TLP_HDR_W-1:0]  out_hdr_q;
+  logic [TLP_DATA_W-1:0] out_data_q;
+  logic [TLP_KEEP_W-1:0] out_keep_q;
+
+  // Started TLPs keep the register fed every cycle it can load
+  assign cont_p     = (cur_q == CUR_P) && out_load;
+  assign cont_cpl   = (cur_q == CUR_CPL) && out_load;
+  assign p_line_pop = p_take || (cont_p && p_line_valid);
+  assign cpl.ready  = cpl_take || cont_cpl || cpl_sink;
+
+  // Completions presented to a port that has gone inactive are taken and
+  // dropped whole, so none is sent after the link returns
+  logic cpl_sink;
+  logic cpl_sink_q;
+
+  assign cpl_sink = (cur_q != CUR_CPL)
+                 && (cpl_sink_q || (cpl.valid && cpl.sop && (ctl.flush || !ctl.active)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_sink_q <= 1'b0;
+    end else if (cpl_sink && cpl.valid) begin
+      cpl_sink_q <= !cpl.eop;
+    end
+  end
+
+  always_comb begin
+    load      = 1'b0;
+    load_sop  = 1'b0;
+    load_eop  = 1'b1;
+    load_np   = 1'b0;
+    load_hdr  = cpl.hdr;
+    load_data = cpl.data;
+    load_keep = cpl.keep;
+    if (p_take) begin
+      load      = 1'b1;
+      load_sop  = 1'b1;
+      load_eop  = p_line_eop;
+      load_hdr  = p_head_hdr;
+      load_data = p_line_data;
+      load_keep = p_line_keep;
+    end else if (np_take) begin
+      load      = 1'b1;
+      load_sop  = 1'b1;
+      load_np   = 1'b1;
+      load_hdr  = np_head_hdr;
+      load_data = {{(TLP_DATA_W - 32){1'b0}}, np_head_data};
+      load_keep = np_head_keep;
+    end else if (cpl_take) begin
+      load      = 1'b1;
+      load_sop  = 1'b1;
+      load_eop  = cpl.eop;
+    end else if (cont_p) begin
+      load      = p_line_valid;
+      load_eop  = p_line_eop;
+      load_data = p_line_data;
+      load_keep = p_line_keep;
+    end else if (cont_cpl) begin
+      load      = cpl.valid;
+      load_eop  = cpl.eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_sop_q   <= 1'b0;
+      out_eop_q   <= 1'b0;
+      out_np_q    <= 1'b0;
+      cur_q       <= CUR_NONE;
+    end else begin
+      if (out_load) begin
+        out_valid_q <= load;
+        out_sop_q   <= load_sop;
+        out_eop_q   <= load_eop;
+        out_np_q    <= load_np;
+      end
+
+      if (load && load_eop) begin
+        cur_q <= CUR_NONE;
+      end else if (p_take) begin
+        cur_q <= CUR_P;
+      end else if (cpl_take) begin
+        cur_q <= CUR_CPL;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load && load) begin
+      out_hdr_q  <= load_hdr;
+      out_data_q <= load_data;
+      out_keep_q <= load_keep;
+    end
+  end
+
+  assign tx.valid = out_valid_q;
+  assign tx.sop   = out_sop_q;
+  assign tx.eop   = out_eop_q;
+  assign tx.hdr   = out_hdr_q;
+  assign tx.data  = out_data_q;
+  assign tx.keep  = out_keep_q;
+
+  // Tracker timer start
+  assign txnp.valid = out_valid_q && out_np_q && tx.ready;
+  assign txnp.tag   = out_hdr_q[DW1+8+:TAG_W];
+
+  // ===========================================================================
+  // Transmit stall
+  // ===========================================================================
+  logic [SRCS-1:0] stall;
+  logic            stall_q;
+
+  snd_ds_stall u_p_stall (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .tick    (cfg.tick),
+    .limit   (cfg.port[PORT].cto_us),
+    .waiting (p_waiting && ctl.active),
+    .granted (p_take),
+    .stall   (stall[SRC_P])
+  );
+
+  snd_ds_stall u_np_stall (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .tick    (cfg.tick),
+    .limit   (cfg.port[PORT].cto_us),
+    .waiting (np_head_valid && ctl.active),
+    .granted (np_take),
+    .stall   (stall[SRC_NP])
+  );
+
+  snd_ds_stall u_cpl_stall (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .tick    (cfg.tick),
+    .limit   (cfg.port[PORT].cto_us),
+    .waiting (cpl_head && ctl.active),
+    .granted (cpl_take),
+    .stall   (stall[SRC_CPL])
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_q <= 1'b0;
+    end else begin
+      stall_q <= |stall;
+    end
+  end
+
+  always_comb begin
+    err.err               = '0;
+    err.err[ERR_TX_STALL] = stall_q;
+  end
+  assign err.hdr_valid = 1'b0;
+  assign err.hdr       = '0;
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+  assign idle = p_empty && (np_count == '0) && !cpl.valid && (cur_q == CUR_NONE) && !out_valid_q;
+
 endmodule
