@@ -1,0 +1,1 @@
+rtl/tracker/snd_cpl_tracker_chk.sv

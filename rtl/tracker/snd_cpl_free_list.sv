@@ -1,0 +1,84 @@
+// =============================================================================
+// snd_cpl_free_list.sv
+// Tag value free list in return order
+// =============================================================================
+
+module snd_cpl_free_list
+  import snd_pkg::*;
+(
+  input  logic                      clk,
+  input  logic                      rst_n,
+
+  // Allocation from the head
+  input  logic                      pop,
+  output logic                      not_empty,
+  output logic [TAG_W-1:0]          head,
+
+  // Values off the list, and those not yet allowed back
+  input  logic [NUM_TAG_VALUES-1:0] hold,
+  output logic [NUM_TAG_VALUES-1:0] held,
+  output logic [$clog2(NUM_TAG_VALUES+1)-1:0] count
+);
+
+  localparam int COUNT_W = $clog2(NUM_TAG_VALUES + 1);
+
+  logic [TAG_W-1:0]          slot [NUM_TAG_VALUES];
+  logic [TAG_W-1:0]          rd_ptr;
+  logic [TAG_W-1:0]          wr_ptr;
+  logic [NUM_TAG_VALUES-1:0] returning;
+  logic                      push;
+  logic [TAG_W-1:0]          push_tag;
+
+  assign not_empty = (count != '0);
+  assign head      = slot[rd_ptr];
+
+  // Return selection, one value per cycle
+  assign returning = held & ~hold;
+
+  always_comb begin
+    push     = 1'b0;
+    push_tag = '0;
+    for (int i = NUM_TAG_VALUES - 1; i >= 0; i--) begin
+      if (returning[i]) begin
+        push     = 1'b1;
+        push_tag = TAG_W'($unsigned(i));
+      end
+    end
+  end
+
+  // List storage, reset to values 0 to 31 in order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_TAG_VALUES; i++) begin
+        slot[i] <= TAG_W'($unsigned(i));
+      end
+    end else if (push) begin
+      slot[wr_ptr] <= push_tag;
+    end
+  end
+
+  // Pointers wrap naturally because the list holds every value
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ptr <= '0;
+      wr_ptr <= '0;
+      count  <= COUNT_W'(NUM_TAG_VALUES);
+      held   <= '0;
+    end else begin
+      if (pop) begin
+        rd_ptr     <= rd_ptr + 1'b1;
+        held[head] <= 1'b1;
+      end
+      if (push) begin
+        wr_ptr         <= wr_ptr + 1'b1;
+        held[push_tag] <= 1'b0;
+      end
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  if (NUM_TAG_VALUES != (1 << TAG_W)) begin : g_bad_size
+    $error("snd_cpl_free_list: tag value space must fill TAG_W bits");
+  end
+
+endmodule
