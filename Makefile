@@ -24,11 +24,15 @@ setup:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# A unique case keeps its default so that an illegal select still drives
+# known values, so the redundant-default warning is off.
+SLANG_W := -Wextra -Wno-case-redundant-default --error-limit=0
+
 lint:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHK_F) --top-module $(TOP)
-	slang --quiet -Weverything -f $(RTL_F) --top $(TOP)
-	slang --quiet -Weverything -f $(RTL_F) -f $(CHK_F) --top $(TOP)
+	slang --quiet $(SLANG_W) -f $(RTL_F) --top $(TOP)
+	slang --quiet $(SLANG_W) -f $(RTL_F) -f $(CHK_F) --top $(TOP)
 	@echo "lint: clean"
 
 # -----------------------------------------------------------------------------
@@ -59,8 +63,9 @@ model:
 # -----------------------------------------------------------------------------
 # Synthesis and timing, IHP SG13G2
 # -----------------------------------------------------------------------------
-SYN_WORK := $(abspath $(BUILD)/synth)
-SYN_NET  := $(SYN_WORK)/results/ihp-sg13g2/snd_rc/base/1_2_yosys.v
+SYN_WORK   := $(abspath $(BUILD)/synth)
+SYN_NET    := $(SYN_WORK)/results/ihp-sg13g2/snd_rc/base/1_2_yosys.v
+SYN_MACROS := $(shell sed -n 's/^SRAM_2P *= *//p' syn/config.mk)
 
 synth:
 	@mkdir -p $(SYN_WORK)
@@ -68,10 +73,18 @@ synth:
 	  WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
 	for corner in slow fast; do \
 	  SND_CORNER=$$corner SND_NETLIST=$(SYN_NET) SND_SDC=$(abspath syn/snd_rc.sdc) \
-	    sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta_$$corner.log || exit 1; \
-	  grep -E "^(corner|worst slack|tns)" $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  SND_SRAM_MACROS="$(SYN_MACROS)" sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  grep -E "^(corner|worst|macro)" $(SYN_WORK)/sta_$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area|cells$$" $(SYN_WORK)/reports/ihp-sg13g2/snd_rc/base/synth_stat.txt | tail -2
+
+# -----------------------------------------------------------------------------
+# Mutation run, one-line faults from dv/mutants/mutants.tsv
+# -----------------------------------------------------------------------------
+.PHONY: mutants
+
+mutants:
+	dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

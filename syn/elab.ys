@@ -13,4 +13,5 @@ opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_*
 
 # Loops, undriven and multiply driven nets
+stat
 check -assert -noinit

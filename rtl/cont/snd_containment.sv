@@ -200,7 +200,6 @@ module snd_containment
     assign port_gate[p]           = gate_q;
     assign port_active[p]         = active_q;
     assign port_flush[p]          = flush_q;
-    assign ctl[p].state           = state_q;
     assign ctl[p].link_up         = link_up_q;
     assign ctl[p].active          = port_active[p];
     assign ctl[p].gate            = port_gate[p];

@@ -38,7 +38,7 @@ module snd_rr_arb #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last <= N'(1) << (N - 1);
+      last <= {1'b1, {(N - 1){1'b0}}};
     end else if (advance && (req != '0)) begin
       last <= grant;
     end

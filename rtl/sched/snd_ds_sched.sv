@@ -355,13 +355,12 @@ module snd_ds_sched
   assign cont_p     = (cur_q == CUR_P) && out_load;
   assign cont_cpl   = (cur_q == CUR_CPL) && out_load;
   assign p_line_pop = p_take || (cont_p && p_line_valid);
-  assign cpl.ready  = cpl_take || cont_cpl || cpl_sink;
-
   // Completions presented to a port that has gone inactive are taken and
   // dropped whole, so none is sent after the link returns
   logic cpl_sink;
   logic cpl_sink_q;
 
+  assign cpl.ready  = cpl_take || cont_cpl || cpl_sink;
   assign cpl_sink = (cur_q != CUR_CPL)
                  && (cpl_sink_q || (cpl.valid && cpl.sop && (ctl.flush || !ctl.active)));
 

@@ -1,0 +1,1 @@
+rtl/top/snd_rc_top_chk.sv
