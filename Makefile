@@ -10,7 +10,7 @@ CHK_F     := rtl/snd_rc_chk.f
 TOP       := snd_rc_top
 JOBS      ?= $(shell nproc)
 PIP_PKGS  := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-pcie==0.2.16 \
-             cocotbext-apb==1.1.0 pytest==9.2.0 pytest-xdist==3.8.0
+             cocotbext-apb==1.1.0 pytest==9.2.0
 
 export TMPDIR ?= /tmp
 
@@ -44,7 +44,7 @@ test-unit:
 	$(PYTHON) -m pytest -q dv/unit
 
 test-top:
-	$(PYTHON) -m pytest -q dv/tests
+	$(PYTHON) -m pytest -q dv/test_top.py
 
 # -----------------------------------------------------------------------------
 # Elaboration
