@@ -463,7 +463,8 @@ It then leaves on the interrupt stream with its port, requester ID, offset
 from DB_BASE and data DW, held until ``msi_ready``.
 
 Assert_INTx and Deassert_INTx messages are fenced the same way and then set
-or clear the INTx level of their port and pin. ERR_COR, ERR_NONFATAL and
+or clear the INTx level of their port and pin. A containment or link down of
+a port clears its INTx levels. ERR_COR, ERR_NONFATAL and
 ERR_FATAL messages are logged as errors (section 9) with their header, which
 holds the source ID. Every other message is discarded.
 
@@ -530,7 +531,11 @@ requester ID is not the port's is an unexpected completion and is dropped.
 At its last beat it is accepted if its byte count, lower address and length
 agree with what the request still expects, and a mismatch is a malformed TLP.
 A completion that is not the last of its request must end on an RCB
-boundary.
+boundary. A configuration completion must carry byte count 4 and lower
+address 0, and a successful one must be CplD for a read and Cpl for a write.
+A completion with a status other than successful ends its request without
+these checks, and a reserved status is taken as UR. A locked completion, or
+one whose tag field is above 31, is unexpected.
 
 8.2 Completion timeout
 ----------------------
@@ -538,11 +543,12 @@ boundary.
 A request's timer starts when its first beat is accepted on TX and expires
 after the port's CTO value in 1 us ticks plus one tick. The tick is 80 core
 cycles. A timer therefore fires no earlier than its programmed value and no
-more than one tick after it. A completion that arrives in the cycle its timer
-expires is either accepted, in which case the timer never fires, or is late
-and dropped, and the request ends exactly once. The block accepts a
-completion whose last beat is on RX in that cycle. An expired request fails
-with SLVERR and logs a completion timeout.
+more than one tick after it. A timer expires in the cycle of the tick that
+reaches its deadline. A completion whose last beat is on RX in that cycle is
+accepted and the timer never fires, and a completion whose last beat comes
+later is dropped as unexpected, so the request ends exactly once. An expired
+request fails with SLVERR and logs a completion timeout. Its release still
+waits for the write fence of any completion accepted before it.
 
 A tag value that timed out is kept out of use for one more timeout period, or
 until its port's link goes down, so that a late completion is dropped as
@@ -604,7 +610,8 @@ passed every check. Every AW already issued gets its full W burst, and W
 beats of the contained port not yet presented carry no strobe.
 
 A contained port drops every further RX TLP and returns its credits, raises
-``link_disable``, and ends every outstanding tag. Every outstanding host
+``link_disable``, and ends every outstanding tag. Completions for device
+reads of the port that have not started on TX are discarded. Every outstanding host
 request to the port is then answered once with the contained response
 (section 4.1). Queued non-posted requests and queued posted writes are
 discarded. BRESPs and read data of the port still outstanding on the memory
@@ -628,8 +635,10 @@ DRAINING (3)  link went down without containment, memory side draining
 ``link_disable`` is high after reset, after a containment and after a link
 down. It falls once all of the following hold: ``dl_up`` has been seen low
 since, the port's memory drain has ended, and, for a contained port, software
-has written the port's release bit. A release written before the other
-conditions hold is remembered. The port becomes NORMAL when ``dl_up`` rises
+has written the port's release bit. A release written while the port is
+contained, before the other conditions hold, is remembered, and a release
+written in any other state is ignored. An error of the trigger's classes on
+a port that is down or draining makes it contained. The port becomes NORMAL when ``dl_up`` rises
 while ``link_disable`` is low, and its credits start again from their initial
 values. ``dl_up`` falling while the port is NORMAL and ``link_disable`` is low
 is a surprise link down. It is a fatal error, and the port is flushed and
@@ -652,8 +661,9 @@ only when its port owed nothing, needs 128 cycles plus its own length.
 
 The registers are 32 bits wide at byte offsets in a 4 KB space. PREADY is
 high in every access phase, so every access takes two cycles, and it is low
-while ``rst_n`` is low. An access to an unmapped address is answered with
-PSLVERR. A write honours PSTRB per byte. A write to a read-only register is
+while ``rst_n`` is low. An access to an unmapped or unaligned address is
+answered with PSLVERR. A write honours PSTRB per byte, and the write-one
+actions of LINK_CTRL and LOG_CTRL need PSTRB[0]. A write to a read-only register is
 ignored. Reserved bits read 0. A mode write takes effect for TLPs formed after
 it, and software changes MPS, MRRS and RCB only while the port's IDLE bit is
 set.
