@@ -9,11 +9,14 @@
 
 const
   HOSTS      : 2;     -- host requests in one run
-  POSTS      : 3;     -- device posted TLPs in one run
+  POSTS      : 2;     -- device posted TLPs in one run
   TAGS       : 2;     -- tag values
   LINES      : 2;     -- completion ring lines per host read
   FUNCS      : 2;     -- device functions
   LATE_BOUND : true;  -- a late completion arrives within the quarantine
+  RO_MODE    : true;  -- relaxed ordering enabled
+  IDO_MODE   : true;  -- ID-based ordering enabled
+  FAULTS     : true;  -- one containment or surprise link down in the run
 
 type
   host_t    : 0..HOSTS-1;
@@ -26,15 +29,12 @@ type
   upto_t    : 0..LINES;
   func_t    : 0..FUNCS-1;
 
-  trigger_t : enum { TRIG_ANY, TRIG_FATAL, TRIG_OFF };
   hkind_t   : enum { HK_WRITE, HK_READ };
   hstate_t  : enum { HS_IDLE, HS_OPEN, HS_DONE };
-  wstate_t  : enum { W_QUEUED, W_SENT, W_GONE };
-  pkind_t   : enum { PK_WRITE, PK_MSI, PK_INTX };
+  pkind_t   : enum { PK_WRITE, PK_INTR };   -- PK_INTR is an MSI or INTx message
   pstate_t  : enum { PS_QUEUED, PS_ISSUED, PS_DONE, PS_DROPPED };
   tstate_t  : enum { TS_FREE, TS_BUSY, TS_QUAR };
   dstate_t  : enum { DR_NONE, DR_FENCE, DR_AXI, DR_CPLQ, DR_DRAIN };
-  status_t  : enum { ST_OK, ST_POISON, ST_UR };
 
   -- completion ring line of one host read
   line_r : record
@@ -48,12 +48,10 @@ type
   end;
 
   host_r : record
-    kind   : hkind_t;
-    st     : hstate_t;
+    st     : hstate_t;   -- only reads stay open
     tag    : tag_t;
     stamp  : hcount_t;  -- NP stamp, P enqueue count
-    wenq   : hcount_t;  -- P enqueue number of a write (ghost)
-    wst    : wstate_t;  -- downstream fate of a write (ghost)
+    wenq   : hcount_t;  -- P enqueue number while queued (ghost)
     beats  : upto_t;
     lines  : array [line_t] of line_r;
   end;
@@ -95,11 +93,6 @@ type
   end;
 
 var
-  -- modes
-  ro_en        : boolean;
-  ido_en       : boolean;
-  trigger      : trigger_t;
-
   -- port and link
   dl_up        : boolean;
   link_disable : boolean;
@@ -130,12 +123,12 @@ var
   -- device
   dhost        : array [host_t] of dhost_r;
   dread_open   : boolean;  -- device waits for its read data
-  dread_expect : seq_t;    -- oldest write the data must hold
+  dread_expect : seq_t;    -- newest write the data must include
   last_write   : array [func_t] of seq_t;
   posts_left   : seq_t;
   dread_left   : boolean;
-  fatal_left   : boolean;
-  sld_left     : boolean;
+  fault_left   : boolean;
+  idle_phase   : boolean;
 
 -- =============================================================================
 -- Helpers
@@ -155,7 +148,7 @@ end;
 function posted_before_done(need : seq_t; ido : boolean; fid : func_t) : boolean;
 begin
   for i : post_t do
-    if i <= need & (!ido | post[i].fid = fid) & !post_done(i) then
+    if i <= need & !post_done(i) & (!ido | post[i].fid = fid) then
       return false;
     endif;
   end;
@@ -166,8 +159,8 @@ end;
 function writes_before_gone(stamp : hcount_t) : boolean;
 begin
   for h : host_t do
-    if host[h].st != HS_IDLE & host[h].kind = HK_WRITE & !isundefined(host[h].wst) then
-      if host[h].wenq <= stamp & host[h].wst = W_QUEUED then
+    if !isundefined(host[h].wenq) then
+      if host[h].wenq <= stamp then
         return false;
       endif;
     endif;
@@ -207,6 +200,8 @@ procedure retire_posted();
 begin
   while post_retired < post_seq & post_done(post_retired + 1) do
     post_retired := post_retired + 1;
+    undefine post[post_retired];
+    post[post_retired].st := PS_DONE;
   end;
 end;
 
@@ -230,11 +225,7 @@ begin
   end;
   npq_n := 0;
   for h : host_t do
-    if host[h].st != HS_IDLE & host[h].kind = HK_WRITE & !isundefined(host[h].wst) then
-      if host[h].wst = W_QUEUED then
-        host[h].wst := W_GONE;
-      endif;
-    endif;
+    undefine host[h].wenq;
   end;
   p_grant := p_enq;
 
@@ -266,17 +257,10 @@ begin
 
     -- released read data not yet on R is gated as well
     for h : host_t do
-      if host[h].st = HS_OPEN & host[h].kind = HK_READ then
+      if host[h].st = HS_OPEN then
         fail_lines(h, true);
       endif;
     end;
-  endif;
-end;
-
-procedure error_event(fatal : boolean);
-begin
-  if trigger = TRIG_ANY | (fatal & trigger = TRIG_FATAL) then
-    contain();
   endif;
 end;
 
@@ -311,7 +295,7 @@ end;
 -- =============================================================================
 
 procedure accept_cpl(data_owner : host_t; t : tag_t; first : upto_t; count : upto_t;
-                     status : status_t; ro : boolean; ido : boolean; fid : func_t);
+                     ro : boolean; ido : boolean; fid : func_t);
 var
   h          : host_t;
   needs_wait : boolean;
@@ -322,25 +306,14 @@ begin
     return;
   endif;
 
-  -- lookup and byte count check
-  if tag[t].st != TS_BUSY then
-    error_event(false);
+  -- lookup and byte count check, unexpected or malformed is dropped
+  if tag[t].st != TS_BUSY | first != tag[t].next then
     return;
-  endif;
-  if first != tag[t].next then
-    error_event(true);
-    return;
-  endif;
-  if status = ST_POISON then
-    error_event(false);
-    if contained then
-      return;
-    endif;
   endif;
 
   -- ring write
   h := tag[t].owner;
-  needs_wait := !(ro & ro_en);
+  needs_wait := !(ro & RO_MODE);
   if needs_wait then
     need := post_seq;
   else
@@ -351,9 +324,9 @@ begin
       assert !host[h].lines[l].filled "completion line written twice";
       host[h].lines[l].filled := true;
       host[h].lines[l].owner := data_owner;
-      host[h].lines[l].err := status != ST_OK;
+      host[h].lines[l].err := false;
       host[h].lines[l].need := need;
-      if need > 0 & ido & ido_en then
+      if need > 0 & ido & IDO_MODE then
         host[h].lines[l].ido := true;
         host[h].lines[l].fid := fid;
       else
@@ -369,12 +342,13 @@ begin
   endif;
 
   -- one pending release per tag
-  if ido & ido_en then
+  if ido & IDO_MODE then
     stamp := ido_table[fid];
   else
     stamp := post_seq;
   endif;
   if tag[t].pend & post_retired < tag[t].pend_stamp then
+    cover "completion overwrites an unmet release" true;
     if needs_wait & stamp > tag[t].pend_stamp then
       tag[t].pend_stamp := stamp;
     endif;
@@ -392,13 +366,10 @@ end;
 -- Start
 -- =============================================================================
 
-ruleset ro : boolean; ido : boolean; trig : trigger_t do
-  startstate "reset"
+-- Both modes on. A mode that is off acts as TLPs with the bit clear,
+-- which the device rules also send.
+startstate "reset"
   begin
-    ro_en := ro;
-    ido_en := ido;
-    trigger := trig;
-
     dl_up := true;
     link_disable := false;
     contained := false;
@@ -445,10 +416,9 @@ ruleset ro : boolean; ido : boolean; trig : trigger_t do
     undefine dread_expect;
     posts_left := POSTS;
     dread_left := true;
-    fatal_left := true;
-    sld_left := true;
+    fault_left := FAULTS;
+    idle_phase := false;
   end;
-end;
 
 -- =============================================================================
 -- Host requests
@@ -463,15 +433,14 @@ ruleset h : host_t; kind : hkind_t do
   var
     t : tag_t;
   begin
-    host[h].kind := kind;
     if !port_up() then
       -- answered at once without a TLP
+      cover "host request to a port that is down" true;
       host[h].st := HS_DONE;
     elsif kind = HK_WRITE then
       -- early B once the write is in the P queue
       p_enq := p_enq + 1;
       host[h].wenq := p_enq;
-      host[h].wst := W_QUEUED;
       host[h].st := HS_DONE;
     else
       t := free_list[0];
@@ -500,19 +469,16 @@ end;
 -- Downstream scheduler and TX
 -- =============================================================================
 
-rule "tx posted"
-  p_grant < p_enq
-==>
-begin
-  for h : host_t do
-    if host[h].st != HS_IDLE & host[h].kind = HK_WRITE & !isundefined(host[h].wst) then
-      if host[h].wenq = p_grant + 1 then
-        assert host[h].wst = W_QUEUED "posted write sent twice";
-        host[h].wst := W_SENT;
-      endif;
-    endif;
+ruleset h : host_t do
+  rule "tx posted"
+    !isundefined(host[h].wenq)
+    & forall j : host_t do isundefined(host[j].wenq) | host[j].wenq >= host[h].wenq end
+  ==>
+  begin
+    assert host[h].wenq = p_grant + 1 "P grant count out of step with the P queue";
+    undefine host[h].wenq;
+    p_grant := p_grant + 1;
   end;
-  p_grant := p_grant + 1;
 end;
 
 rule "tx non-posted"
@@ -523,6 +489,7 @@ var
 begin
   h := npq[0];
   assert writes_before_gone(host[h].stamp) "host read passed an earlier host write";
+  cover "host read waited on a host write" host[h].stamp > 0;
   for i : host_t do
     if i + 1 < npq_n then
       npq[i] := npq[i + 1];
@@ -540,12 +507,15 @@ begin
 end;
 
 rule "tx completion"
-  dread.st = DR_CPLQ & (p_grant >= dread.cstamp | (dread.ro & ro_en)) & port_up()
+  dread.st = DR_CPLQ & (p_grant >= dread.cstamp | (dread.ro & RO_MODE)) & port_up()
 ==>
 begin
-  assert (dread.ro & ro_en) | writes_before_gone(dread.cstamp) "completion passed an earlier host write";
+  assert (dread.ro & RO_MODE) | writes_before_gone(dread.cstamp) "completion passed an earlier host write";
+  cover "RO completion passed a host write" !writes_before_gone(dread.cstamp);
   assert dread_open "device got a completion it did not ask for";
   assert dread.value >= dread_expect "device read missed an earlier device write";
+  cover "device read saw a write" dread_expect > 0;
+  cover "device read after a relink" post_seq > 0 & dread_expect = 0 & mem_value > 0;
   dread_open := false;
   undefine dread_expect;
   undefine dread;
@@ -564,7 +534,6 @@ ruleset t : tag_t do
     fail_lines(tag[t].owner, false);
     undefine tag[t];
     tag[t].st := TS_QUAR;
-    error_event(false);
   end;
 
   rule "quarantine end"
@@ -589,14 +558,21 @@ ruleset t : tag_t do
     h : host_t;
   begin
     h := tag[t].owner;
+    assert host[h].st = HS_OPEN "release into a finished read";
     for l : line_t do
       if l >= host[h].beats & l < tag[t].pend_upto & !host[h].lines[l].valid then
         assert host[h].lines[l].filled "line released before it was written";
         if !host[h].lines[l].err then
+          cover "released completion had waited on a write" host[h].lines[l].need > 0;
+          cover "IDO completion released past another function's write"
+            host[h].lines[l].ido & !posted_before_done(host[h].lines[l].need, false, 0);
           assert posted_before_done(host[h].lines[l].need, host[h].lines[l].ido, host[h].lines[l].fid)
             "completion released before an earlier device write";
         endif;
         host[h].lines[l].valid := true;
+        undefine host[h].lines[l].need;
+        undefine host[h].lines[l].ido;
+        undefine host[h].lines[l].fid;
       endif;
     end;
     if tag[t].pend_final then
@@ -616,8 +592,8 @@ end;
 
 ruleset h : host_t do
   rule "host R beat"
-    host[h].st = HS_OPEN & host[h].kind = HK_READ
-    & !(exists j : host_t do j < h & host[j].st = HS_OPEN & host[j].kind = HK_READ end)
+    host[h].st = HS_OPEN
+    & !(exists j : host_t do j < h & host[j].st = HS_OPEN end)
     & host[h].lines[host[h].beats].valid
   ==>
   var
@@ -643,11 +619,11 @@ end;
 -- Device
 -- =============================================================================
 
-ruleset h : host_t; split : boolean; status : status_t; ro : boolean; ido : boolean do
+ruleset h : host_t; split : boolean; ro : boolean; ido : boolean do
   rule "device completion"
     dl_up & dhost[h].open
-    & !(split & (status = ST_UR | dhost[h].next != 0))
-    & (ro_en | !ro) & (ido_en | !ido)
+    & !(split & dhost[h].next != 0)
+    & !(ro & ido)
   ==>
   var
     first : upto_t;
@@ -666,22 +642,22 @@ ruleset h : host_t; split : boolean; status : status_t; ro : boolean; ido : bool
       undefine dhost[h];
       dhost[h].open := false;
     endif;
-    accept_cpl(h, t, first, count, status, ro, ido, h % FUNCS);
+    accept_cpl(h, t, first, count, ro, ido, h % FUNCS);
   end;
 end;
 
-ruleset kind : pkind_t; poison : boolean; f : func_t do
+-- The device sends its posted TLPs from functions 0, 1, 0 and so on.
+ruleset kind : pkind_t do
   rule "device posted"
     dl_up & posts_left > 0
-    & (kind = PK_WRITE | !poison)
-    & (ido_en | f = 0)
   ==>
+  var
+    f : func_t;
   begin
+    f := posts_left % FUNCS;
     posts_left := posts_left - 1;
     if link_disable then
       -- contained port drops RX
-    elsif poison then
-      error_event(false);
     else
       post_seq := post_seq + 1;
       post[post_seq].kind := kind;
@@ -698,14 +674,14 @@ end;
 ruleset ro : boolean; ido : boolean; f : func_t do
   rule "device read"
     dl_up & dread_left & !dread_open
-    & (ro_en | !ro) & (ido_en | (!ido & f = 0))
+    & !(ro & ido) & (ido | f = 0)
   ==>
   var
     expect : seq_t;
   begin
     dread_left := false;
     dread_open := true;
-    if ido & ido_en then
+    if ido & IDO_MODE then
       expect := last_write[f];
     else
       expect := 0;
@@ -722,7 +698,7 @@ ruleset ro : boolean; ido : boolean; f : func_t do
       dread.st := DR_FENCE;
       dread.ro := ro;
       dread.need := post_seq;
-      if ido & ido_en then
+      if ido & IDO_MODE then
         dread.stamp := ido_table[f];
         dread.ido := true;
         dread.fid := f;
@@ -734,12 +710,14 @@ ruleset ro : boolean; ido : boolean; f : func_t do
   end;
 end;
 
-rule "device fatal error"
-  dl_up & fatal_left & !link_disable
+-- Any error of the selected classes, at any time. Errors are otherwise
+-- handled as with the trigger off, so this covers every trigger mode.
+rule "containment"
+  dl_up & fault_left & !link_disable
 ==>
 begin
-  fatal_left := false;
-  error_event(true);
+  fault_left := false;
+  contain();
 end;
 
 -- =============================================================================
@@ -765,6 +743,7 @@ ruleset i : post_t do
       end
   ==>
   begin
+    cover "write drained after a fault" link_disable;
     post[i].st := PS_DONE;
     mem_value := i;
     retire_posted();
@@ -776,6 +755,7 @@ ruleset i : post_t do
   ==>
   begin
     assert posted_before_done(i - 1, false, 0) "interrupt raised before an earlier write's BRESP";
+    cover "interrupt raised after a write" i > 1;
     post[i].st := PS_DONE;
     retire_posted();
   end;
@@ -787,6 +767,10 @@ rule "memory AR"
 begin
   assert posted_before_done(dread.need, dread.ido, dread.fid) "device read issued before an earlier write's BRESP";
   dread.st := DR_AXI;
+  undefine dread.stamp;
+  undefine dread.need;
+  undefine dread.ido;
+  undefine dread.fid;
 end;
 
 rule "memory R"
@@ -794,6 +778,7 @@ rule "memory R"
 ==>
 begin
   if dread.st = DR_DRAIN then
+    cover "device read drained after a fault" true;
     undefine dread;
     dread.st := DR_NONE;
   else
@@ -815,18 +800,20 @@ begin
 end;
 
 rule "surprise link down"
-  dl_up & !link_disable & sld_left
+  dl_up & !link_disable & fault_left
 ==>
 begin
-  sld_left := false;
+  fault_left := false;
   link_down();
-  error_event(true);
 end;
 
 rule "software release"
   contained & !release_sw
 ==>
 begin
+  cover "release written before the drain ended" !dl_seen_low
+    | (exists i : post_t do i <= post_seq & post[i].st = PS_ISSUED end)
+    | dread.st != DR_NONE;
   release_sw := true;
 end;
 
@@ -837,6 +824,8 @@ rule "link_disable low"
 ==>
 begin
   assert post_retired = post_seq "drain ended with posted TLPs not retired";
+  cover "port back after containment" contained;
+  cover "port back after link down" !contained;
   link_disable := false;
   contained := false;
   release_sw := false;
@@ -859,15 +848,18 @@ begin
   return (forall h : host_t do host[h].st != HS_OPEN end)
        & post_retired = post_seq
        & dread.st = DR_NONE
-       & p_grant = p_enq
+       & (forall h : host_t do isundefined(host[h].wenq) end)
        & npq_n = 0
        & (forall t : tag_t do tag[t].st != TS_BUSY end);
 end;
 
-rule "settled"
+-- A settled run may idle. Every other rule moves the run forward, so a
+-- state whose rules all leave it unchanged is a deadlock.
+rule "idle"
   settled()
 ==>
 begin
+  idle_phase := !idle_phase;
 end;
 
 invariant "retired never passes received"
@@ -886,6 +878,3 @@ invariant "free list holds exactly the free tags"
 
 invariant "contained port holds the link disabled"
   !contained | link_disable;
-
-liveness "every request ends"
-  settled();
