@@ -554,6 +554,37 @@ A tag value that timed out is kept out of use for one more timeout period, or
 until its port's link goes down, so that a late completion is dropped as
 unexpected rather than taken for a newer request.
 
+8.3 Tracker pipeline rules
+--------------------------
+
+The following rules settle how acceptance, release, expiry and flush meet in
+the tracker. They were checked in the pipeline model of the protocol models
+document (Sanderling-RC Protocol Models, section 7).
+
+* A completion is accepted only if its tag stayed in flight from its first
+  beat to its last. A completion whose request ended in between (expiry or
+  flush) is dropped as unexpected, and none of its beats is written into the
+  completion ring after the request ended.
+* Acceptance at the last beat comes before expiry, and expiry before flush,
+  for the same tag in the same cycle.
+* A completion accepted while an older release of the same tag waits takes
+  over that release with the later of the two stamps. A completion that
+  needs no wait keeps the older stamp.
+* An expired request's release carries the completion timeout for every line
+  not yet released. It still waits for the fence of data accepted before the
+  expiry, and no host beat of the request leaves with data.
+* A tag value freed by flush, or leaving its quarantine, is reused only after
+  any RX TLP in progress on the port has ended.
+* After containment every beat of the port not yet presented on R carries
+  the contained response, also for data that was released before.
+
+The quarantine bounds how late a completion may be. A completion that
+arrives more than one timeout period after its request expired, and whose
+byte count and lower address match a newer request that reuses the tag
+value, is taken as that request's data. No check inside the block can tell
+such a completion from a current one, so a completion timeout should be
+treated as a reason to contain the port (trigger ANY_UNCOR, the reset value).
+
 9. Errors and Containment
 =========================
 

@@ -457,7 +457,7 @@ No.  Choice
      beat, which is the latest visibility AXI allows.
 17   A device answers only requests it has received, and a late completion
      of an expired request arrives before the quarantine ends (MC-2).
-18   The flush hold of section 8 of the architecture cannot be reached in the
+18   The flush hold of the interface specification (section 8.3) cannot be reached in the
      models, because a flushed value is only reallocated after a relink, and
      a relink ends the RX TLP in progress. It is kept.
 19   Configuration completions are not modelled, so matching them by
