@@ -573,8 +573,10 @@ document (Sanderling-RC Protocol Models, section 7).
 * An expired request's release carries the completion timeout for every line
   not yet released. It still waits for the fence of data accepted before the
   expiry, and no host beat of the request leaves with data.
-* A tag value freed by flush, or leaving its quarantine, is reused only after
-  any RX TLP in progress on the port has ended.
+* A tag value freed by flush is reused only after any RX TLP in progress on
+  the port has ended. A value leaving its quarantine needs no such hold,
+  because a completion that started before the value was reused is dropped
+  by the first rule.
 * After containment every beat of the port not yet presented on R carries
   the contained response, also for data that was released before.
 
