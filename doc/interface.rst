@@ -334,7 +334,8 @@ register (11:2). A bus equal to a port's secondary bus, when that bus is not
 there is not routed. A bus above the secondary bus and up to the subordinate
 bus gives a Type 1 request. Bus 0 and every other bus are not routed. The
 request's byte enables are the strobes (write) or the bytes of the beat
-(read) inside the addressed DW. R data carries the DW in its address lanes.
+(read) inside the addressed DW. A configuration write with no strobe set
+sends no TLP and is answered OKAY. R data carries the DW in its address lanes.
 
 A configuration completion is matched by requester ID and tag only. Its
 completer ID is not checked, because a function that has not yet received a

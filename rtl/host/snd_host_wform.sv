@@ -238,17 +238,20 @@ module snd_host_wform
                 (!ev_end.push || (desc_ready && !push_used));
   end
 
-  // Configuration write, one DW chosen by address bit 2
+  // Configuration write, the one DW that carries strobes, because the decode
+  // admits only accesses inside one DW and the lanes are already masked
   always_comb begin
+    logic       upper;
     logic [3:0] be;
-    be               = qw.qw_addr[0] ? qw.be[7:4] : qw.be[3:0];
+    upper            = (qw.be[3:0] == 4'd0);
+    be               = upper ? qw.be[7:4] : qw.be[3:0];
     cfg_desc         = '0;
     cfg_desc.kind    = (be != 4'd0) ? WD_CFG : WD_DONE;
     cfg_desc.port    = qw.port;
     cfg_desc.idx     = qw.idx;
     cfg_desc.last    = 1'b1;
     cfg_desc.fbe     = be;
-    cfg_desc.dw_addr = {30'd0, qw.qw_addr[0] ? qw.data[63:32] : qw.data[31:0]};
+    cfg_desc.dw_addr = {30'd0, upper ? qw.data[63:32] : qw.data[31:0]};
   end
 
   assign cfg_go    = qw_valid && qw.is_cfg && desc_ready;
