@@ -102,9 +102,9 @@ module snd_rx_check_chk
   assert property (@(posedge clk) disable iff (!rst_n) rxc_valid && !rxc_sop |-> rxc_open);
 
   a_rxc_idle_after_reset :
-  // Checked from the second reset edge, because the first edge after power-up
-  // can be sampled before the random initial state has been reset
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !rxc_valid && !np_valid && !post_valid);
+  // Checked from the third reset cycle, because the clock edge at time zero
+  // is sampled by the assertion but not seen by the flops
+  assert property (@(posedge clk) !rst_n ##1 !rst_n ##1 !rst_n |-> !rxc_valid && !np_valid && !post_valid);
 
   a_err_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err));

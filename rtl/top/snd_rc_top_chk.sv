@@ -675,14 +675,31 @@ module snd_rc_top_chk
       end
     end
 `else
-    // Beat framing
-    tx_stable: assert property (tx_valid[port] && !tx_ready[port] |=>
-      tx_valid[port] && $stable(tx_sop[port]) && $stable(tx_eop[port]) &&
-      $stable(tx_keep[port]) && $stable(kept_data))
+    // Beat framing. The held beat is kept in flops and compared directly,
+    // because the simulator misfires $stable of a signal local to a generate
+    // block on its second instance.
+    logic                  held_q;
+    logic                  held_sop_q;
+    logic                  held_eop_q;
+    logic [TLP_KEEP_W-1:0] held_keep_q;
+    logic [TLP_DATA_W-1:0] held_data_q;
+    logic [TLP_HDR_W-1:0]  held_hdr_q;
+
+    always_ff @(posedge clk) begin
+      held_q      <= rst_n && tx_valid[port] && !tx_ready[port];
+      held_sop_q  <= tx_sop[port];
+      held_eop_q  <= tx_eop[port];
+      held_keep_q <= tx_keep[port];
+      held_data_q <= kept_data;
+      held_hdr_q  <= hdr;
+    end
+
+    tx_stable: assert property (held_q |->
+      tx_valid[port] && (tx_sop[port] == held_sop_q) && (tx_eop[port] == held_eop_q) &&
+      (tx_keep[port] == held_keep_q) && (kept_data == held_data_q))
       else $error("port %0d: TX beat changed before ready", port);
 
-    tx_header_stable: assert property (tx_valid[port] && tx_sop[port] && !tx_ready[port] |=>
-      $stable(hdr))
+    tx_header_stable: assert property (held_q && held_sop_q |-> hdr == held_hdr_q)
       else $error("port %0d: TX header changed before ready", port);
 
     tx_no_gap: assert property (in_tlp |-> tx_valid[port])

@@ -1,0 +1,494 @@
+# =============================================================================
+# scoreboard.py
+# Ties the monitors to the reference model and compares
+# =============================================================================
+
+import logging
+from collections import deque
+
+from model.rc_model import (
+    DECERR, OKAY, ROUTE_PORT, SLVERR, first_be_offset, request_byte_count,
+)
+from model.tlp_expect import CA, CFGRD0, CFGRD1, CFGWR0, CFGWR1, CPL, CPLD, CRS, MRD, MWR, SC, UR, kind_of
+
+from .memory import Memory
+from .tlp import MessageTlp, is_cpl, is_mrd, is_mwr
+
+RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
+
+
+class DeviceRead:
+    def __init__(self, port, tlp, completions, eop_cycle):
+        self.port = port
+        self.tlp = tlp
+        self.completions = completions
+        self.eop_cycle = eop_cycle
+        self.sent = []
+        self.aborted = False
+
+
+class Scoreboard:
+    def __init__(self, env):
+        self.env = env
+        self.model = env.model
+        self.checker = env.checker
+        self.log = logging.getLogger("cocotb.scoreboard")
+
+        # Host side
+        self.aw_pending = deque()
+        self.w_bursts = deque()
+        self.w_current = []
+        self.b_expect = {}
+        self.r_expect = {}
+        self.host_writes = []
+        self.host_reads = []
+
+        # Downstream TLP expectations per port
+        self.exp_p = [deque(), deque()]
+        self.exp_np_read = [deque(), deque()]
+        self.exp_np_write = [deque(), deque()]
+        self.exp_cpl = [deque(), deque()]
+        self.seen_p = [deque(), deque()]
+        self.tags = [{}, {}]
+        self.tx_count = [0, 0]
+
+        # Upstream expectations
+        self.memory_mirror = Memory()
+        self.dev_writes = [deque(), deque()]
+        self.dev_write_log = [[], []]
+        self.seen_mem_writes = [deque(), deque()]
+        self.msi_expect = [deque(), deque()]
+        self.dev_reads = [[], []]
+        self.posted_order = [[], []]
+
+        self.abort_allowed = False
+
+        # Measurements
+        self.ar_latency = []
+        self.rlast_latency = []
+        self.rlast_latency_long = []
+
+        env.host.monitor.aw_listeners.append(self._on_aw)
+        env.host.monitor.w_listeners.append(self._on_w)
+        env.host.monitor.b_listeners.append(self._on_b)
+        env.host.monitor.ar_listeners.append(self._on_ar)
+        env.host.monitor.r_listeners.append(self._on_r)
+        for link in env.links:
+            link.tx_listeners.append(lambda record, port=link.port: self._on_tx(port, record))
+            link.rx_listeners.append(lambda item, port=link.port: self._on_rx(port, item))
+        env.memory.write_listeners.append(self._on_mem_write)
+        env.memory.b_listeners.append(self._on_mem_b)
+        env.memory.read_listeners.append(self._on_mem_read)
+        env.irq.present_listeners.append(self._on_msi_present)
+
+    # -------------------------------------------------------------------------
+    # Host writes
+    # -------------------------------------------------------------------------
+    def _on_aw(self, entry):
+        self.aw_pending.append(entry)
+        self._pair_writes()
+
+    def _on_w(self, entry):
+        self.w_current.append(entry)
+        if entry["last"]:
+            self.w_bursts.append(self.w_current)
+            self.w_current = []
+            self._pair_writes()
+
+    def _pair_writes(self):
+        while self.aw_pending and self.w_bursts:
+            aw = self.aw_pending.popleft()
+            beats = self.w_bursts.popleft()
+            self.checker.equal(len(beats), aw["len"] + 1, f"host W beats of AW at {aw['addr']:#x}")
+            write = self.model.host_write(
+                aw["id"], aw["addr"], aw["len"], aw["size"], aw["burst"],
+                [(beat["data"], beat["strb"]) for beat in beats],
+            )
+            write.aw_cycle = aw["cycle"]
+            write.wlast_cycle = beats[-1]["cycle"]
+            write.b_cycle = None
+            write.pending_tlps = len(write.tlps)
+            write.crs_retries = 0
+            self.host_writes.append(write)
+            self.b_expect.setdefault(aw["id"], deque()).append(write)
+            if write.route == ROUTE_PORT:
+                for tlp in write.tlps:
+                    if tlp.kind == MWR:
+                        self.exp_p[write.port].append((tlp, write))
+                    else:
+                        self.exp_np_write[write.port].append((tlp, write))
+                self._match_posted(write.port)
+
+    def _on_b(self, entry):
+        queue = self.b_expect.get(entry["id"])
+        if not self.checker.expect(bool(queue), f"host B for ID {entry['id']} with no write outstanding"):
+            return
+        write = queue.popleft()
+        write.b_cycle = entry["cycle"]
+        self.checker.expect(
+            entry["cycle"] > write.wlast_cycle, f"{write}: B at {entry['cycle']} not after WLAST {write.wlast_cycle}"
+        )
+        expected = write.bresp
+        if expected is None:
+            self.checker.expect(False, f"{write}: B before its configuration completion")
+            return
+        self.checker.equal(RESP_NAMES[entry["resp"]], RESP_NAMES[expected], f"{write} BRESP")
+
+    # -------------------------------------------------------------------------
+    # Host reads
+    # -------------------------------------------------------------------------
+    def _on_ar(self, entry):
+        read = self.model.host_read(entry["id"], entry["addr"], entry["len"], entry["size"], entry["burst"])
+        read.ar_cycle = entry["cycle"]
+        read.beat_index = 0
+        read.mrd_done = [False] * len(read.mrds)
+        read.last_cpl_cycle = None
+        read.last_cpl_beats = 0
+        read.crs_retries = 0
+        read.final = None
+        read.tx_present = None
+        read.idle_port = read.route == ROUTE_PORT and self._port_idle(read.port)
+        self.host_reads.append(read)
+        self.r_expect.setdefault(entry["id"], deque()).append(read)
+        if read.route == ROUTE_PORT:
+            for index, tlp in enumerate(read.mrds):
+                self.exp_np_read[read.port].append((tlp, (read, index)))
+
+    def _port_idle(self, port):
+        busy_tags = len(self.tags[port])
+        queued = len(self.exp_np_read[port]) + len(self.exp_p[port]) + len(self.exp_np_write[port])
+        return busy_tags == 0 and queued == 0 and self.env.links[port].tx_current is None
+
+    def _on_r(self, entry):
+        queue = self.r_expect.get(entry["id"])
+        if not self.checker.expect(bool(queue), f"host R for ID {entry['id']} with no read outstanding"):
+            return
+        read = queue[0]
+        index = read.beat_index
+        if read.config is not None and read.route == ROUTE_PORT:
+            beats = read.final if read.final is not None else None
+            if beats is None:
+                self.checker.expect(False, f"{read}: R before its configuration completion")
+                queue.popleft()
+                return
+        else:
+            beats = self.model.expected_beats(read)
+        lane_set, data, resp = beats[index]
+        self.checker.equal(RESP_NAMES[entry["resp"]], RESP_NAMES[resp], f"{read} beat {index} RRESP")
+        self.checker.equal(entry["last"], int(index == read.length), f"{read} beat {index} RLAST")
+        if data is not None and entry["resp"] == resp:
+            seen = entry["data"].to_bytes(8, "little")
+            for lane in lane_set:
+                if seen[lane] != data[lane]:
+                    self.checker.expect(
+                        False,
+                        f"{read} beat {index} lane {lane}: data {seen[lane]:#04x} instead of {data[lane]:#04x} "
+                        f"(beat {seen.hex()} expected {data.hex()})",
+                    )
+                    break
+            else:
+                self.checker.count += 1
+        if read.route == ROUTE_PORT and read.config is None:
+            self._check_read_fence(read, index, entry)
+        read.beat_index += 1
+        if entry["last"] or read.beat_index > read.length:
+            queue.popleft()
+            read.done_cycle = entry["cycle"]
+            self._read_latency(read, entry)
+
+    def _read_latency(self, read, entry):
+        if read.route != ROUTE_PORT or read.last_cpl_cycle is None or not read.idle_port:
+            return
+        latency = entry["present"] - read.last_cpl_cycle
+        if read.length <= 1 and read.last_cpl_beats <= 1:
+            self.rlast_latency.append(latency)
+        else:
+            self.rlast_latency_long.append((read.length + 1, latency))
+
+    def _check_read_fence(self, read, index, entry):
+        mrd = self.model.read_beat_mrd(read, index)
+        if mrd is None or not hasattr(read, "cpl_stamps"):
+            return
+        stamp = read.cpl_stamps.get(mrd)
+        if stamp is None:
+            return
+        for write in self.dev_write_log[read.port][:stamp]:
+            if write.kind != "mem":
+                continue
+            self.checker.expect(
+                write.b_cycle is not None and write.b_cycle < entry["present"],
+                f"{read} beat {index} presented at {entry['present']} before BRESP of earlier device write "
+                f"{write} (B at {write.b_cycle})",
+            )
+
+    # -------------------------------------------------------------------------
+    # TLPs sent by the block
+    # -------------------------------------------------------------------------
+    def _on_tx(self, port, record):
+        tlp = record.tlp
+        kind = kind_of(tlp)
+        self.tx_count[port] += 1
+        if kind == MWR:
+            self.seen_p[port].append(record)
+            self._match_posted(port)
+        elif kind in (MRD, CFGRD0, CFGRD1):
+            self._match_np(port, record, self.exp_np_read[port])
+        elif kind in (CFGWR0, CFGWR1):
+            self._match_np(port, record, self.exp_np_write[port])
+        elif kind in (CPL, CPLD):
+            self._match_cpl(port, record)
+        else:
+            self.checker.expect(False, f"port {port}: unexpected TLP kind {kind} sent: {tlp!r}")
+
+    def _match_posted(self, port):
+        while self.seen_p[port] and self.exp_p[port]:
+            record = self.seen_p[port].popleft()
+            expected, write = self.exp_p[port].popleft()
+            diffs = expected.differences(record.tlp)
+            self.checker.expect(not diffs, f"port {port} MemWr of {write}: {'; '.join(diffs)} ({expected})")
+            write.pending_tlps -= 1
+
+    def _match_np(self, port, record, queue):
+        tlp = record.tlp
+        if not self.checker.expect(bool(queue), f"port {port}: NP TLP not expected: {tlp!r}"):
+            return
+        expected, owner = queue.popleft()
+        diffs = expected.differences(tlp)
+        self.checker.expect(not diffs, f"port {port} {expected.kind}: {'; '.join(diffs)} ({expected})")
+        tag = int(tlp.tag)
+        self.checker.expect(0 <= tag < 32, f"port {port}: tag {tag} out of range")
+        self.checker.expect(tag not in self.tags[port], f"port {port}: tag {tag} reused while in flight")
+        self.checker.expect(len(self.tags[port]) < 16, f"port {port}: more than 16 requests in flight")
+        self.tags[port][tag] = {"owner": owner, "expected": expected, "record": record, "received": 0}
+        if isinstance(owner, tuple):
+            read, index = owner
+            if index == 0 and read.tx_present is None:
+                read.tx_present = record.present_cycle
+                if read.idle_port:
+                    self.ar_latency.append(record.present_cycle - read.ar_cycle)
+
+    def _match_cpl(self, port, record):
+        queue = self.exp_cpl[port]
+        tlp = record.tlp
+        if not self.checker.expect(bool(queue), f"port {port}: completion not expected: {tlp!r}"):
+            return
+        request = queue[0]
+        expected = request.completions[len(request.sent)]
+        if int(tlp.status) == CA and expected.status == SC and request.abort_allowed:
+            remaining = expected.byte_count
+            abort = self.model.abort_completion(port, request.tlp, remaining)
+            diffs = abort.differences(tlp)
+            request.aborted = True
+        else:
+            diffs = expected.differences(tlp)
+        self.checker.expect(not diffs, f"port {port} completion {len(request.sent)} of device read: "
+                                       f"{'; '.join(diffs)} ({expected})")
+        request.sent.append(record)
+        if len(request.sent) == 1:
+            self._check_completion_fence(port, request, record)
+        if request.aborted or len(request.sent) == len(request.completions):
+            queue.popleft()
+
+    def _check_completion_fence(self, port, request, record):
+        """Host writes answered before the device read arrived must be sent before its completion."""
+        ro = bool(int(request.tlp.attr) & 2) and self.model.port(port).ro_en
+        if ro:
+            return
+        for write in self.host_writes:
+            if write.port != port or write.route != ROUTE_PORT or write.b_cycle is None:
+                continue
+            if write.b_cycle < request.eop_cycle and any(tlp.kind == MWR for tlp in write.tlps):
+                self.checker.expect(
+                    write.pending_tlps == 0,
+                    f"port {port}: completion of device read at {int(request.tlp.address):#x} sent before "
+                    f"the MemWr of earlier {write}",
+                )
+
+    # -------------------------------------------------------------------------
+    # TLPs received by the block
+    # -------------------------------------------------------------------------
+    def _on_rx(self, port, item):
+        tlp = item.tlp
+        if item.dropped:
+            return
+        if isinstance(tlp, MessageTlp):
+            self.posted_order[port].append(("msg", item))
+            return
+        if is_cpl(tlp):
+            self._rx_completion(port, item)
+        elif is_mwr(tlp):
+            if item.header != bytes(tlp.pack_header()) or getattr(item, "malformed", False):
+                return
+            write = self.model.device_write(port, tlp, self.memory_mirror)
+            write.rx_cycle = item.eop_cycle
+            write.b_cycle = None
+            write.item = item
+            if write.kind in ("poison", "unsupported"):
+                return
+            self.dev_write_log[port].append(write)
+            if write.kind == "mem":
+                self.dev_writes[port].append(write)
+            elif write.kind == "msi":
+                write.present = None
+                self.msi_expect[port].append(write)
+        elif is_mrd(tlp):
+            completions = self.model.device_read_completions(port, tlp, self.memory_mirror)
+            request = DeviceRead(port, tlp, completions, item.eop_cycle)
+            request.stamp = len(self.dev_write_log[port])
+            request.abort_allowed = self.abort_allowed
+            self.dev_reads[port].append(request)
+            self.exp_cpl[port].append(request)
+
+    def _rx_completion(self, port, item):
+        tlp = item.tlp
+        entry = self.tags[port].get(int(tlp.tag))
+        if entry is None or getattr(item, "unexpected", False):
+            return
+        owner = entry["owner"]
+        status = int(tlp.status)
+        if isinstance(owner, tuple):
+            read, index = owner
+            if not hasattr(read, "cpl_stamps"):
+                read.cpl_stamps = {}
+            ro = bool(int(tlp.attr) & 2) and self.model.port(port).ro_en
+            if not ro and index not in read.cpl_stamps:
+                read.cpl_stamps[index] = len(self.dev_write_log[port])
+            if read.config is not None:
+                self._config_read_completion(port, read, tlp, status)
+                return
+            if tlp.ep or status != SC:
+                read.failed.add(index)
+                self.tags[port].pop(int(tlp.tag), None)
+                return
+            payload_bytes = 4 * int(tlp.length) - (int(tlp.lower_address) & 3)
+            if int(tlp.byte_count) <= payload_bytes:
+                self.tags[port].pop(int(tlp.tag), None)
+                read.mrd_done[index] = True
+                read.last_cpl_cycle = item.eop_cycle
+                read.last_cpl_beats = (len(tlp.data) + 15) // 16
+        else:
+            write = owner
+            if status == CRS and write.crs_retries < self.model.port(port).crs_retry:
+                write.crs_retries += 1
+                self.exp_np_write[port].appendleft((entry["expected"], write))
+            else:
+                write.bresp = self.model.cfg_write_response(UR if status == CRS else status)
+            self.tags[port].pop(int(tlp.tag), None)
+
+    def _config_read_completion(self, port, read, tlp, status):
+        self.tags[port].pop(int(tlp.tag), None)
+        if status == CRS and not self.model.crs_visible(read) and read.crs_retries < self.model.port(port).crs_retry:
+            read.crs_retries += 1
+            self.exp_np_read[port].appendleft((read.mrds[0], (read, 0)))
+            return
+        dword = int.from_bytes(bytes(tlp.data[:4]), "little") if tlp.data else 0
+        if tlp.ep:
+            status = CA
+        read.final = self.model.cfg_read_beats(read, status, dword, crs_final=True)
+
+    # -------------------------------------------------------------------------
+    # Memory port and interrupts
+    # -------------------------------------------------------------------------
+    def _on_mem_write(self, record):
+        port = record.awid
+        if not self.checker.expect(port in (0, 1), f"memory AWID {port} is not a port number"):
+            return
+        queue = self.dev_writes[port]
+        if not self.checker.expect(bool(queue), f"memory write {record} with no device write expected"):
+            return
+        write = queue.popleft()
+        write.memory = record
+        self.checker.equal(record.address, write.awaddr, f"{write} AWADDR")
+        self.checker.equal(record.length, write.awlen, f"{write} AWLEN")
+        self.checker.equal(record.size, 5, f"{write} AWSIZE")
+        if len(record.beats) == len(write.strobes):
+            for index, ((data, strobe), (exp_strobe, exp_data)) in enumerate(
+                zip(record.beats, zip(write.strobes, write.data))
+            ):
+                self.checker.equal(strobe, exp_strobe, f"{write} beat {index} WSTRB")
+                mask = 0
+                for lane in range(32):
+                    if (exp_strobe >> lane) & 1:
+                        mask |= 0xFF << (8 * lane)
+                if (data & mask) != (exp_data & mask):
+                    self.checker.expect(False, f"{write} beat {index} WDATA differs")
+
+    def _on_mem_b(self, record):
+        if record.awid in (0, 1):
+            for write in self.dev_write_log[record.awid]:
+                if write.memory is record:
+                    write.b_cycle = record.b_cycle
+                    break
+
+    def _on_mem_read(self, record):
+        port = 0 if record.arid < 16 else 1
+        present = getattr(record, "present", record.ar_cycle)
+        for request in self.dev_reads[port]:
+            start = int(request.tlp.address)
+            end = start + 4 * int(request.tlp.length)
+            if start <= record.address + 31 and record.address < end and not getattr(request, "issued", False):
+                request.issued = True
+                for write in self.dev_write_log[port][:request.stamp]:
+                    if write.kind != "mem":
+                        continue
+                    self.checker.expect(
+                        write.b_cycle is not None and write.b_cycle < present,
+                        f"device read at {start:#x} issued at {present} before BRESP of earlier {write}",
+                    )
+                break
+
+    def _on_msi_present(self, cycle, key):
+        port = key[0]
+        queue = self.msi_expect[port] if port in (0, 1) else None
+        if not self.checker.expect(bool(queue), f"MSI {key} with no MSI expected"):
+            return
+        write = queue.popleft()
+        self.checker.equal(key, write.msi, "MSI fields")
+        write.present = cycle
+        position = self.dev_write_log[port].index(write)
+        for earlier in self.dev_write_log[port][:position]:
+            if earlier.kind == "mem":
+                self.checker.expect(
+                    earlier.b_cycle is not None and earlier.b_cycle < cycle,
+                    f"MSI {key} presented at {cycle} before BRESP of earlier {earlier} (B at {earlier.b_cycle})",
+                )
+            elif earlier.kind == "msi":
+                self.checker.expect(earlier.present is not None, f"MSI {key} passed an earlier MSI")
+
+    # -------------------------------------------------------------------------
+    # End of test
+    # -------------------------------------------------------------------------
+    def final(self):
+        check = self.checker
+        for port in range(2):
+            check.expect(not self.exp_p[port], f"port {port}: MemWr never sent: {list(self.exp_p[port])[:3]}")
+            check.expect(not self.seen_p[port], f"port {port}: MemWr sent but not expected: "
+                                                f"{[r.tlp for r in list(self.seen_p[port])[:3]]}")
+            check.expect(not self.exp_np_read[port], f"port {port}: reads never sent: "
+                                                     f"{list(self.exp_np_read[port])[:3]}")
+            check.expect(not self.exp_np_write[port], f"port {port}: CfgWr never sent")
+            check.expect(not self.exp_cpl[port], f"port {port}: device reads not completed: "
+                                                 f"{[int(r.tlp.address) for r in self.exp_cpl[port]][:3]}")
+            check.expect(not self.dev_writes[port], f"port {port}: device writes never reached memory: "
+                                                    f"{list(self.dev_writes[port])[:3]}")
+            check.expect(not self.msi_expect[port], f"port {port}: MSI never raised")
+        for awid, queue in self.b_expect.items():
+            check.expect(not queue, f"host writes with ID {awid} never answered: {list(queue)[:3]}")
+        for arid, queue in self.r_expect.items():
+            check.expect(not queue, f"host reads with ID {arid} never answered: {list(queue)[:3]}")
+        check.expect(len(self.env.irq.messages) == sum(
+            1 for port in range(2) for write in self.dev_write_log[port] if write.kind == "msi"
+        ), "MSI count")
+        self.check_memory()
+
+    def check_memory(self):
+        expected = self.memory_mirror
+        for number, page in expected.pages.items():
+            seen = self.env.memory.memory.read(number * 4096, 4096)
+            if seen != bytes(page):
+                offset = next(index for index in range(4096) if seen[index] != page[index])
+                self.checker.expect(
+                    False, f"memory at {number * 4096 + offset:#x}: {seen[offset]:#04x} instead of {page[offset]:#04x}"
+                )
+            else:
+                self.checker.count += 1
