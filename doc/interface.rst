@@ -777,10 +777,11 @@ comes out of reset high and the PCIe ports come up as described in section
 ``rst_n`` rises, and a host request to a port that is not yet up is answered
 at once with the contained response of that port (SLVERR after reset).
 
-RX ``ready`` is high while the port's link is up and the block is out of
-reset, also when the port is contained, so that its TLPs are taken and
-dropped. After a reset or a link down, RX beats before the first ``sop`` are
-dropped.
+RX ``ready`` is high while the port is up, which is from the cycle after
+``dl_up`` rises with ``link_disable`` low until ``dl_up`` falls or the block
+is reset. A contained port stays up while its link does, so that its TLPs
+are taken and dropped. After a reset RX ``ready`` stays low until the port
+has come up again, and RX beats before the first ``sop`` are dropped.
 
 A link down of one port resets that port's transaction-layer state. Its
 queued requests are discarded, its outstanding host requests are answered

@@ -66,6 +66,7 @@ module snd_host_bridge
   logic [NUM_PORTS-1:0]            usable;
   logic [NUM_PORTS-1:0]            cut;
   logic [NUM_PORTS-1:0]            flushing;
+  logic [NUM_PORTS-1:0][OWED_W-1:0] rd_owed;
   mps_e [NUM_PORTS-1:0]            mps;
   logic [NUM_PORTS-1:0][15:0]      req_id;
 
@@ -74,7 +75,8 @@ module snd_host_bridge
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_state
     assign usable[p]   = ctl[p].active && !ctl[p].gate;
     assign cut[p]      = !usable[p];
-    assign flushing[p] = ctl[p].gate;
+    // A down port with nothing owed leaves the R share to local answers
+    assign flushing[p] = ctl[p].gate && (rd_owed[p] != '0);
     assign mps[p]      = port_cfg[p].mps;
     assign req_id[p]   = port_cfg[p].req_id;
   end
@@ -84,7 +86,6 @@ module snd_host_bridge
   // ===========================================================================
   logic [NUM_PORTS-1:0]              rd_alloc_valid;
   logic [NUM_PORTS-1:0]              rd_alloc_ready;
-  logic [NUM_PORTS-1:0][OWED_W-1:0]  rd_owed;
   logic [NUM_PORTS-1:0]              rd_id_hit;
   logic [NUM_PORTS-1:0]              rd_empty;
   logic [NUM_PORTS-1:0]              spl_valid;

@@ -72,7 +72,13 @@ module snd_rx_check_chk
         rxc_open <= !rxc_eop;
       end
       shown   <= shown + SLOT_W'(post_valid && post_ready) - SLOT_W'(post_free);
-      np_held <= np_held + FC_HDR_W'(np_valid) - FC_HDR_W'(np_free);
+      // Requests of a link that went down are discarded without a free, and
+      // the credits start again with the next link
+      if (!link_up) begin
+        np_held <= '0;
+      end else begin
+        np_held <= np_held + FC_HDR_W'(np_valid) - FC_HDR_W'(np_free);
+      end
     end
   end
 

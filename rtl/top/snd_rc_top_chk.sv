@@ -649,6 +649,18 @@ module snd_rc_top_chk
     // -------------------------------------------------------------------------
     // Link control
     // -------------------------------------------------------------------------
+    // A port is up from the cycle dl_up rises with link_disable low until
+    // dl_up falls or the block is reset. A containment keeps it up.
+    logic port_up_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !dl_up[port]) begin
+        port_up_q <= 1'b0;
+      end else if (!link_disable[port]) begin
+        port_up_q <= 1'b1;
+      end
+    end
+
     // link_disable may fall only after dl_up has been seen low while it was
     // high, so each hold-down spans a real retrain.
     logic dl_low_seen;
@@ -745,8 +757,8 @@ module snd_rc_top_chk
       dl_low_seen)
       else $error("port %0d: link_disable fell without dl_up seen low", port);
 
-    rx_ready_while_up: assert property (dl_up[port] ##1 dl_up[port] |-> rx_ready[port])
-      else $error("port %0d: RX ready low while the link is up", port);
+    rx_ready_while_up: assert property (port_up_q ##1 port_up_q |-> rx_ready[port])
+      else $error("port %0d: RX ready low while the port is up", port);
 `endif
 
   end
