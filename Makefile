@@ -14,7 +14,7 @@ PIP_PKGS  := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-pcie==0.2.16 \
 
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint test test-unit test-top elab model synth clean
+.PHONY: all setup lint format test test-unit test-top elab model synth clean
 
 all: lint test elab
 
@@ -34,6 +34,9 @@ lint:
 	slang --quiet $(SLANG_W) -f $(RTL_F) --top $(TOP)
 	slang --quiet $(SLANG_W) -f $(RTL_F) -f $(CHK_F) --top $(TOP)
 	@echo "lint: clean"
+
+format:
+	verible-verilog-format --flagfile=rtl/lint/verible.flags --inplace $(wildcard rtl/*/*.sv)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -77,6 +80,7 @@ synth:
 	  grep -E "^(corner|worst|macro)" $(SYN_WORK)/sta_$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area|cells$$" $(SYN_WORK)/reports/ihp-sg13g2/snd_rc/base/synth_stat.txt | tail -2
+	@$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py $(dir $(SYN_NET))mem.json | grep -E "^- "
 
 # -----------------------------------------------------------------------------
 # Mutation run, one-line faults from dv/mutants/mutants.tsv

@@ -128,16 +128,16 @@ module snd_containment
     end
 
     assign port_events[p] = events;
-    assign contain = ((port_events[p] & trigger_mask) != '0) && (state_q != PST_CONTAINED);
+    assign contain        = ((port_events[p] & trigger_mask) != '0) && (state_q != PST_CONTAINED);
 
     // =========================================================================
     // Port state and link hold-down
     // =========================================================================
-    assign seen_low_now = seen_low_q || !dl_up[p];
-    assign drained_now = drained_q || port_drained[p];
-    assign release_now = release_q || csr.release_port[p];
-    assign hold_over = seen_low_now && drained_now && ((state_q != PST_CONTAINED) || release_now);
-    assign enter_normal = (state_q == PST_DOWN) && !link_disable_q && dl_up[p];
+    assign seen_low_now   = seen_low_q || !dl_up[p];
+    assign drained_now    = drained_q || port_drained[p];
+    assign release_now    = release_q || csr.release_port[p];
+    assign hold_over      = seen_low_now && drained_now && ((state_q != PST_CONTAINED) || release_now);
+    assign enter_normal   = (state_q == PST_DOWN) && !link_disable_q && dl_up[p];
 
     always_comb begin
       state_d        = state_q;
@@ -253,7 +253,7 @@ module snd_containment
     assign csr.log_code[p]   = log_code_q;
     assign csr.log_hdr[p]    = log_hdr_q;
 
-    assign irq_port[p] = (status_q & ~csr.err_mask[p]) != '0;
+    assign irq_port[p]       = (status_q & ~csr.err_mask[p]) != '0;
   end
 
   // ===========================================================================

@@ -140,10 +140,7 @@ module snd_containment_chk
     assert property (@(posedge clk) disable iff (!rst_n) link_up[p] |-> $past(dl_up[p]));
 
     a_release_pending_contained :
-    assert property (
-      @(posedge clk) disable iff (!rst_n)
-      release_pending[p] |-> state[p] == PST_CONTAINED
-    );
+    assert property (@(posedge clk) disable iff (!rst_n) release_pending[p] |-> state[p] == PST_CONTAINED);
 
     // =========================================================================
     // Status and log

@@ -7,70 +7,70 @@ module snd_dma_cplgen
   import snd_pkg::*;
   import snd_dma_pkg::*;
 (
-  input  logic                       clk,
-  input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Planned completions per port
-  input  logic [NUM_PORTS-1:0]       cpl_valid,
-  input  cpl_cmd_t [NUM_PORTS-1:0]   cpl_cmd,
-  output logic [NUM_PORTS-1:0]       cpl_grant,
+    // Planned completions per port
+    input  logic     [NUM_PORTS-1:0] cpl_valid,
+    input  cpl_cmd_t [NUM_PORTS-1:0] cpl_cmd,
+    output logic     [NUM_PORTS-1:0] cpl_grant,
 
-  // Slots whose lines have all been read
-  output logic [NUM_PORTS-1:0]       slot_release,
-  output logic [1:0]                 slot_release_count,
+    // Slots whose lines have all been read
+    output logic [NUM_PORTS-1:0] slot_release,
+    output logic [          1:0] slot_release_count,
 
-  // Staging read port
-  output logic                       stage_rd_en,
-  output logic [STAGE_LINE_W-1:0]    stage_rd_line,
-  input  logic [MEM_DATA_W-1:0]      stage_rd_data,
+    // Staging read port
+    output logic                    stage_rd_en,
+    output logic [STAGE_LINE_W-1:0] stage_rd_line,
+    input  logic [  MEM_DATA_W-1:0] stage_rd_data,
 
-  // Output queues per port
-  output logic [NUM_PORTS-1:0]       hdr_push,
-  output logic [TLP_HDR_W-1:0]       hdr_data,
-  output logic [NUM_PORTS-1:0]       beat_push,
-  output cbeat_t                     beat_data,
-  input  logic [NUM_PORTS-1:0]       hdr_pop,
-  input  logic [NUM_PORTS-1:0]       beat_pop,
+    // Output queues per port
+    output logic   [NUM_PORTS-1:0] hdr_push,
+    output logic   [TLP_HDR_W-1:0] hdr_data,
+    output logic   [NUM_PORTS-1:0] beat_push,
+    output cbeat_t                 beat_data,
+    input  logic   [NUM_PORTS-1:0] hdr_pop,
+    input  logic   [NUM_PORTS-1:0] beat_pop,
 
-  output logic [NUM_PORTS-1:0]       busy
+    output logic [NUM_PORTS-1:0] busy
 );
 
-  logic [NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beat_room;
-  logic [NUM_PORTS-1:0][CPL_HDR_CNT_W-1:0]  hdr_room;
-  logic [NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beats_needed;
-  logic [NUM_PORTS-1:0]                     eligible;
-  logic [NUM_PORTS-1:0]                     grant;
-  logic                                     start;
-  logic [PORT_W-1:0]                        start_port;
-  cpl_cmd_t                                 start_cmd;
+  logic     [   NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beat_room;
+  logic     [   NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_room;
+  logic     [   NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beats_needed;
+  logic     [   NUM_PORTS-1:0]                     eligible;
+  logic     [   NUM_PORTS-1:0]                     grant;
+  logic                                            start;
+  logic     [      PORT_W-1:0]                     start_port;
+  cpl_cmd_t                                        start_cmd;
 
-  logic                   run;
-  logic [PORT_W-1:0]      run_port;
-  logic                   run_prime;
-  logic [7:0]             run_start;
-  logic [7:0]             run_first;
-  logic [CPL_DW_W-1:0]    run_left;
-  logic [SLOT_W-1:0]      run_slot;
-  logic [1:0]             run_frees;
-  logic                   run_last;
-  logic                   run_sop;
-  logic                   run_eop;
-  logic [7:0]             run_read;
-  logic [SLOT_W-1:0]      read_slot;
-  logic [TLP_KEEP_W-1:0]  run_keep;
+  logic                                            run;
+  logic     [      PORT_W-1:0]                     run_port;
+  logic                                            run_prime;
+  logic     [             7:0]                     run_start;
+  logic     [             7:0]                     run_first;
+  logic     [    CPL_DW_W-1:0]                     run_left;
+  logic     [      SLOT_W-1:0]                     run_slot;
+  logic     [             1:0]                     run_frees;
+  logic                                            run_last;
+  logic                                            run_sop;
+  logic                                            run_eop;
+  logic     [             7:0]                     run_read;
+  logic     [      SLOT_W-1:0]                     read_slot;
+  logic     [  TLP_KEEP_W-1:0]                     run_keep;
 
-  logic                   out_valid;
-  logic                   out_read;
-  logic                   out_data;
-  logic [PORT_W-1:0]      out_port;
-  logic [2:0]             out_offset;
-  logic [TLP_KEEP_W-1:0]  out_keep;
-  logic                   out_sop;
-  logic                   out_eop;
-  logic                   out_last;
-  logic [MEM_DATA_W-1:0]  prev_line;
-  logic [2*MEM_DATA_W-1:0] line_pair;
-  logic [3:0]             pick;
+  logic                                            out_valid;
+  logic                                            out_read;
+  logic                                            out_data;
+  logic     [      PORT_W-1:0]                     out_port;
+  logic     [             2:0]                     out_offset;
+  logic     [  TLP_KEEP_W-1:0]                     out_keep;
+  logic                                            out_sop;
+  logic                                            out_eop;
+  logic                                            out_last;
+  logic     [  MEM_DATA_W-1:0]                     prev_line;
+  logic     [2*MEM_DATA_W-1:0]                     line_pair;
+  logic     [             3:0]                     pick;
 
   // ===========================================================================
   // Start of a completion
@@ -82,18 +82,18 @@ module snd_dma_cplgen
       beats_needed[p] = cpl_cmd[p].data ?
                         CPL_BEAT_CNT_W'(((CPL_DW_W + 1)'(cpl_cmd[p].dws) + (CPL_DW_W + 1)'(3)) >> 2) :
                         CPL_BEAT_CNT_W'(1);
-      eligible[p]     = cpl_valid[p] && (beat_room[p] >= beats_needed[p]) && (hdr_room[p] != '0);
+      eligible[p] = cpl_valid[p] && (beat_room[p] >= beats_needed[p]) && (hdr_room[p] != '0);
     end
   end
 
   snd_rr_arb #(
-    .N (NUM_PORTS)
+      .N(NUM_PORTS)
   ) u_arb (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req     (eligible),
-    .advance (start),
-    .grant   (grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (eligible),
+      .advance(start),
+      .grant  (grant)
   );
 
   assign start      = !run && (eligible != '0);
@@ -112,8 +112,7 @@ module snd_dma_cplgen
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        beat_room[p] <= beat_room[p] + CPL_BEAT_CNT_W'(beat_pop[p]) -
-                        (cpl_grant[p] ? beats_needed[p] : '0);
+        beat_room[p] <= beat_room[p] + CPL_BEAT_CNT_W'(beat_pop[p]) - (cpl_grant[p] ? beats_needed[p] : '0);
         hdr_room[p]  <= hdr_room[p] + CPL_HDR_CNT_W'(hdr_pop[p]) - CPL_HDR_CNT_W'(cpl_grant[p]);
       end
     end
@@ -141,17 +140,17 @@ module snd_dma_cplgen
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run          <= 1'b0;
-      run_port     <= '0;
-      run_prime    <= 1'b0;
-      run_start    <= '0;
-      run_first    <= '0;
-      run_left     <= '0;
-      run_slot     <= '0;
-      run_frees    <= '0;
-      run_last     <= 1'b0;
-      run_sop      <= 1'b0;
-      slot_release <= '0;
+      run                <= 1'b0;
+      run_port           <= '0;
+      run_prime          <= 1'b0;
+      run_start          <= '0;
+      run_first          <= '0;
+      run_left           <= '0;
+      run_slot           <= '0;
+      run_frees          <= '0;
+      run_last           <= 1'b0;
+      run_sop            <= 1'b0;
+      slot_release       <= '0;
       slot_release_count <= '0;
     end else begin
       slot_release <= '0;
@@ -218,7 +217,7 @@ module snd_dma_cplgen
         out_sop    <= run_sop;
         out_eop    <= run_eop;
         out_last   <= run_last && run_eop;
-        end
+      end
     end
   end
 
@@ -232,12 +231,12 @@ module snd_dma_cplgen
   assign pick      = (out_offset > 3'd4) ? 4'(out_offset) : 4'(out_offset) + 4'd8;
 
   always_comb begin
-    beat_data      = '0;
-    beat_data.data = out_data ? line_pair[32*pick+:TLP_DATA_W] : '0;
-    beat_data.keep = out_keep;
-    beat_data.sop  = out_sop;
-    beat_data.eop  = out_eop;
-    beat_data.last = out_last;
+    beat_data           = '0;
+    beat_data.data      = out_data ? line_pair[32*pick+:TLP_DATA_W] : '0;
+    beat_data.keep      = out_keep;
+    beat_data.sop       = out_sop;
+    beat_data.eop       = out_eop;
+    beat_data.last      = out_last;
     beat_push           = '0;
     beat_push[out_port] = out_valid;
   end

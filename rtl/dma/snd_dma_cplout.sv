@@ -7,78 +7,78 @@ module snd_dma_cplout
   import snd_pkg::*;
   import snd_dma_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                  drop,
+    input logic drop,
 
-  // From the beat engine
-  input  logic                  hdr_push,
-  input  logic [TLP_HDR_W-1:0]  hdr_in,
-  input  logic                  beat_push,
-  input  cbeat_t                beat_in,
-  output logic                  hdr_pop,
-  output logic                  beat_pop,
+    // From the beat engine
+    input  logic                   hdr_push,
+    input  logic   [TLP_HDR_W-1:0] hdr_in,
+    input  logic                   beat_push,
+    input  cbeat_t                 beat_in,
+    output logic                   hdr_pop,
+    output logic                   beat_pop,
 
-  // Completion stream toward the scheduler
-  output logic                  cpl_valid,
-  input  logic                  cpl_ready,
-  output logic                  cpl_sop,
-  output logic                  cpl_eop,
-  output logic [TLP_HDR_W-1:0]  cpl_hdr,
-  output logic [TLP_DATA_W-1:0] cpl_data,
-  output logic [TLP_KEEP_W-1:0] cpl_keep,
+    // Completion stream toward the scheduler
+    output logic                  cpl_valid,
+    input  logic                  cpl_ready,
+    output logic                  cpl_sop,
+    output logic                  cpl_eop,
+    output logic [ TLP_HDR_W-1:0] cpl_hdr,
+    output logic [TLP_DATA_W-1:0] cpl_data,
+    output logic [TLP_KEEP_W-1:0] cpl_keep,
 
-  // Last completion of a request accepted
-  output logic                  np_free,
+    // Last completion of a request accepted
+    output logic np_free,
 
-  output logic                  idle
+    output logic idle
 );
 
-  logic                 beat_valid;
-  logic                 beat_in_ready;
-  logic [CPL_BEAT_CNT_W-1:0] beat_count;
-  logic                 hdr_in_ready;
-  logic                 hdr_valid;
-  logic [CPL_HDR_CNT_W-1:0] hdr_count;
-  cbeat_t               beat;
-  logic [TLP_HDR_W-1:0] hdr;
-  logic                 open;
-  logic                 dropping;
-  logic                 skip;
-  logic                 load;
-  logic                 cpl_last;
+  logic                        beat_valid;
+  logic                        beat_in_ready;
+  logic   [CPL_BEAT_CNT_W-1:0] beat_count;
+  logic                        hdr_in_ready;
+  logic                        hdr_valid;
+  logic   [ CPL_HDR_CNT_W-1:0] hdr_count;
+  cbeat_t                      beat;
+  logic   [     TLP_HDR_W-1:0] hdr;
+  logic                        open;
+  logic                        dropping;
+  logic                        skip;
+  logic                        load;
+  logic                        cpl_last;
 
   snd_fifo #(
-    .WIDTH ($bits(cbeat_t)),
-    .DEPTH (CPL_BEATS)
+      .WIDTH($bits(cbeat_t)),
+      .DEPTH(CPL_BEATS)
   ) u_beat_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (beat_push),
-    .in_ready  (beat_in_ready),
-    .in_data   (beat_in),
-    .out_valid (beat_valid),
-    .out_ready (beat_pop),
-    .out_data  (beat),
-    .count     (beat_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (beat_push),
+      .in_ready (beat_in_ready),
+      .in_data  (beat_in),
+      .out_valid(beat_valid),
+      .out_ready(beat_pop),
+      .out_data (beat),
+      .count    (beat_count)
   );
 
   snd_fifo #(
-    .WIDTH (TLP_HDR_W),
-    .DEPTH (CPL_HDRS)
+      .WIDTH(TLP_HDR_W),
+      .DEPTH(CPL_HDRS)
   ) u_hdr_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (hdr_push),
-    .in_ready  (hdr_in_ready),
-    .in_data   (hdr_in),
-    .out_valid (hdr_valid),
-    .out_ready (hdr_pop),
-    .out_data  (hdr),
-    .count     (hdr_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (hdr_push),
+      .in_ready (hdr_in_ready),
+      .in_data  (hdr_in),
+      .out_valid(hdr_valid),
+      .out_ready(hdr_pop),
+      .out_data (hdr),
+      .count    (hdr_count)
   );
 
   // ===========================================================================

@@ -9,15 +9,15 @@ package snd_dma_pkg;
   // ===========================================================================
   // Posted path
   // ===========================================================================
-  localparam int POST_RING     = 32;
-  localparam int POST_IDX_W    = 5;
-  localparam int POST_PTR_W    = POST_IDX_W + 1;
-  localparam int WR_DW_W       = 7;
-  localparam int WR_BEAT_W     = 4;
-  localparam int LANE_W        = 3;
-  localparam int MEM_LINE_W    = MEM_ADDR_W - 5;
-  localparam int WORDER_DEPTH  = 4;
-  localparam int WSKID_DEPTH   = 2;
+  localparam int POST_RING = 32;
+  localparam int POST_IDX_W = 5;
+  localparam int POST_PTR_W = POST_IDX_W + 1;
+  localparam int WR_DW_W = 7;
+  localparam int WR_BEAT_W = 4;
+  localparam int LANE_W = 3;
+  localparam int MEM_LINE_W = MEM_ADDR_W - 5;
+  localparam int WORDER_DEPTH = 4;
+  localparam int WSKID_DEPTH = 2;
   localparam int OUTSTANDING_W = 6;
 
   typedef enum logic [1:0] {
@@ -54,22 +54,22 @@ package snd_dma_pkg;
   // ===========================================================================
   // Read path
   // ===========================================================================
-  localparam int RD_IDX_W      = 5;
-  localparam int RD_PTR_W      = RD_IDX_W + 1;
-  localparam int DW_ADDR_W     = MEM_ADDR_W - 2;
-  localparam int SLOT_W        = 4;
-  localparam int SLOT_PTR_W    = SLOT_W + 1;
-  localparam int SLOT_LINE_W   = 4;
-  localparam int STAGE_LINE_W  = 9;
-  localparam int REGION_DW_W   = 7;
-  localparam int RD_LEN_W      = 11;
-  localparam int BC_W          = 13;
-  localparam int CPL_DW_W      = 7;
-  localparam int CPL_BEATS     = 16;
+  localparam int RD_IDX_W = 5;
+  localparam int RD_PTR_W = RD_IDX_W + 1;
+  localparam int DW_ADDR_W = MEM_ADDR_W - 2;
+  localparam int SLOT_W = 4;
+  localparam int SLOT_PTR_W = SLOT_W + 1;
+  localparam int SLOT_LINE_W = 4;
+  localparam int STAGE_LINE_W = 9;
+  localparam int REGION_DW_W = 7;
+  localparam int RD_LEN_W = 11;
+  localparam int BC_W = 13;
+  localparam int CPL_DW_W = 7;
+  localparam int CPL_BEATS = 16;
   localparam int CPL_BEAT_CNT_W = 5;
-  localparam int CPL_HDRS      = 4;
+  localparam int CPL_HDRS = 4;
   localparam int CPL_HDR_CNT_W = 3;
-  localparam int AR_LEN_W      = 4;
+  localparam int AR_LEN_W = 4;
 
   // Device read as kept in the read ring
   typedef struct packed {

@@ -7,48 +7,48 @@ module snd_dma_post
   import snd_pkg::*;
   import snd_dma_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                  db_enable,
-  input  logic [27:0]           db_base,
-  input  logic [27:0]           db_limit,
-  input  logic                  gate,
-  input  logic                  flush,
+    input logic        db_enable,
+    input logic [27:0] db_base,
+    input logic [27:0] db_limit,
+    input logic        gate,
+    input logic        flush,
 
-  // Released descriptors
-  input  logic                  post_valid,
-  output logic                  post_ready,
-  input  logic [TLP_HDR_W-1:0]  post_hdr,
-  input  logic [PRX_HALF_W-1:0] post_base,
-  output logic                  post_free,
+    // Released descriptors
+    input  logic                  post_valid,
+    output logic                  post_ready,
+    input  logic [ TLP_HDR_W-1:0] post_hdr,
+    input  logic [PRX_HALF_W-1:0] post_base,
+    output logic                  post_free,
 
-  // Buffer read for the MSI data word
-  output logic                  msi_rd_en,
-  output logic [PRX_HALF_W-1:0] msi_rd_half,
-  input  logic [31:0]           rd_word,
+    // Buffer read for the MSI data word
+    output logic                  msi_rd_en,
+    output logic [PRX_HALF_W-1:0] msi_rd_half,
+    input  logic [          31:0] rd_word,
 
-  // Write commands toward AW
-  output logic                  cmd_valid,
-  input  logic                  cmd_taken,
-  output wr_cmd_t               cmd,
+    // Write commands toward AW
+    output logic    cmd_valid,
+    input  logic    cmd_taken,
+    output wr_cmd_t cmd,
 
-  // Write progress
-  input  logic                  readout_valid,
-  input  logic [POST_IDX_W-1:0] readout_entry,
-  input  logic                  resp_valid,
+    // Write progress
+    input logic                  readout_valid,
+    input logic [POST_IDX_W-1:0] readout_entry,
+    input logic                  resp_valid,
 
-  // Interrupt message request
-  output logic                  msi_req,
-  output logic [15:0]           msi_rid,
-  output logic [31:0]           msi_offset,
-  output logic [31:0]           msi_data,
-  input  logic                  msi_load,
-  input  logic                  msi_done,
-  output logic [3:0]            intx,
+    // Interrupt message request
+    output logic        msi_req,
+    output logic [15:0] msi_rid,
+    output logic [31:0] msi_offset,
+    output logic [31:0] msi_data,
+    input  logic        msi_load,
+    input  logic        msi_done,
+    output logic [ 3:0] intx,
 
-  output logic [SEQ_W-1:0]      retired,
-  output logic                  idle
+    output logic [SEQ_W-1:0] retired,
+    output logic             idle
 );
 
   typedef enum logic [1:0] {
@@ -58,53 +58,53 @@ module snd_dma_post
     MSI_SENT = 2'd3
   } msi_state_e;
 
-  msi_state_e            msi_state;
-  logic [31:0]           msi_word;
+  msi_state_e                  msi_state;
+  logic       [          31:0] msi_word;
 
-  logic [POST_PTR_W-1:0] alloc_ptr;
-  logic [POST_PTR_W-1:0] free_ptr;
-  logic [POST_PTR_W-1:0] retire_ptr;
-  logic [POST_PTR_W-1:0] ring_count;
-  logic [POST_RING-1:0]  done;
-  logic [POST_RING-1:0]  read_out;
-  logic                  ring_full;
-  logic                  ring_empty;
+  logic       [POST_PTR_W-1:0] alloc_ptr;
+  logic       [POST_PTR_W-1:0] free_ptr;
+  logic       [POST_PTR_W-1:0] retire_ptr;
+  logic       [POST_PTR_W-1:0] ring_count;
+  logic       [ POST_RING-1:0] done;
+  logic       [ POST_RING-1:0] read_out;
+  logic                        ring_full;
+  logic                        ring_empty;
 
-  fmt_type_t             fmt_type;
-  logic [63:0]           addr;
-  logic [9:0]            length;
-  logic                  is_write;
-  logic                  is_msg;
-  logic                  is_intx;
-  logic                  in_doorbell;
-  post_kind_e            kind;
-  logic [WR_DW_W:0]     lane_sum;
+  fmt_type_t                   fmt_type;
+  logic       [          63:0] addr;
+  logic       [           9:0] length;
+  logic                        is_write;
+  logic                        is_msg;
+  logic                        is_intx;
+  logic                        in_doorbell;
+  post_kind_e                  kind;
+  logic       [     WR_DW_W:0] lane_sum;
 
-  logic                  accept;
-  logic                  accept_done;
-  logic                  apply_intx;
-  logic                  drop_cmd;
-  logic                  fifo_in_ready;
-  logic                  fifo_out_valid;
-  logic [1:0]            cmd_count;
-  logic                  resp_in_ready;
-  logic [POST_IDX_W:0]   resp_count;
-  logic                  fifo_pop;
-  wr_cmd_t               fifo_in;
-  logic                  resp_out_valid;
-  logic [POST_IDX_W-1:0] resp_entry;
-  logic                  retire_now;
-  logic                  free_now;
+  logic                        accept;
+  logic                        accept_done;
+  logic                        apply_intx;
+  logic                        drop_cmd;
+  logic                        fifo_in_ready;
+  logic                        fifo_out_valid;
+  logic       [           1:0] cmd_count;
+  logic                        resp_in_ready;
+  logic       [  POST_IDX_W:0] resp_count;
+  logic                        fifo_pop;
+  wr_cmd_t                     fifo_in;
+  logic                        resp_out_valid;
+  logic       [POST_IDX_W-1:0] resp_entry;
+  logic                        retire_now;
+  logic                        free_now;
 
   // ===========================================================================
   // Classification
   // ===========================================================================
-  assign fmt_type    = hdr_fmt_type(post_hdr);
-  assign addr        = hdr_addr(post_hdr);
-  assign length      = hdr_length(post_hdr);
-  assign is_write    = (fmt_type == FT_MWR32) || (fmt_type == FT_MWR64);
-  assign is_msg      = !fmt_type[7] && fmt_type[5] && (fmt_type[4:3] == MSG_TYPE_HI[4:3]);
-  assign is_intx     = is_msg && (hdr_msg_code(post_hdr)[7:3] == MSG_ASSERT_INTA[7:3]);
+  assign fmt_type = hdr_fmt_type(post_hdr);
+  assign addr = hdr_addr(post_hdr);
+  assign length = hdr_length(post_hdr);
+  assign is_write = (fmt_type == FT_MWR32) || (fmt_type == FT_MWR64);
+  assign is_msg = !fmt_type[7] && fmt_type[5] && (fmt_type[4:3] == MSG_TYPE_HI[4:3]);
+  assign is_intx = is_msg && (hdr_msg_code(post_hdr) [7:3] == MSG_ASSERT_INTA[7:3]);
   assign in_doorbell = db_enable && (addr[63:MEM_ADDR_W] == '0) &&
                        (addr[MEM_ADDR_W-1:12] >= db_base) &&
                        (addr[MEM_ADDR_W-1:12] <= db_limit);
@@ -163,7 +163,7 @@ module snd_dma_post
   // ===========================================================================
   // Write commands
   // ===========================================================================
-  assign lane_sum = (WR_DW_W + 1)'(addr[4:2]) + (WR_DW_W + 1)'(length[WR_DW_W-1:0]) - 1'b1;
+  assign lane_sum   = (WR_DW_W + 1)'(addr[4:2]) + (WR_DW_W + 1)'(length[WR_DW_W-1:0]) - 1'b1;
 
   always_comb begin
     fifo_in          = '0;
@@ -178,19 +178,19 @@ module snd_dma_post
   end
 
   snd_fifo #(
-    .WIDTH ($bits(wr_cmd_t)),
-    .DEPTH (2)
+      .WIDTH($bits(wr_cmd_t)),
+      .DEPTH(2)
   ) u_cmd_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (accept && !accept_done),
-    .in_ready  (fifo_in_ready),
-    .in_data   (fifo_in),
-    .out_valid (fifo_out_valid),
-    .out_ready (fifo_pop),
-    .out_data  (cmd),
-    .count     (cmd_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (accept && !accept_done),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_pop),
+      .out_data (cmd),
+      .count    (cmd_count)
   );
 
   // Commands of a gated port are dropped here, never presented on AW
@@ -200,19 +200,19 @@ module snd_dma_post
 
   // Entries awaiting BRESP in AW order
   snd_fifo #(
-    .WIDTH (POST_IDX_W),
-    .DEPTH (WRITES_MAX)
+      .WIDTH(POST_IDX_W),
+      .DEPTH(WRITES_MAX)
   ) u_resp_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (cmd_taken),
-    .in_ready  (resp_in_ready),
-    .in_data   (cmd.entry),
-    .out_valid (resp_out_valid),
-    .out_ready (resp_valid),
-    .out_data  (resp_entry),
-    .count     (resp_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (cmd_taken),
+      .in_ready (resp_in_ready),
+      .in_data  (cmd.entry),
+      .out_valid(resp_out_valid),
+      .out_ready(resp_valid),
+      .out_data (resp_entry),
+      .count    (resp_count)
   );
 
   // ===========================================================================
@@ -307,7 +307,7 @@ module snd_dma_post
       if (flush) begin
         intx <= '0;
       end else if (apply_intx) begin
-        intx[hdr_msg_code(post_hdr)[1:0]] <= !hdr_msg_code(post_hdr)[2];
+        intx[hdr_msg_code(post_hdr) [1:0]] <= !hdr_msg_code(post_hdr) [2];
       end
     end
   end

@@ -7,51 +7,51 @@ module snd_dma_rdq
   import snd_pkg::*;
   import snd_dma_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  mps_e                    mps,
-  input  rcb_e                    rcb,
-  input  logic [15:0]             req_id,
-  input  logic                    db_enable,
-  input  logic [27:0]             db_base,
-  input  logic [27:0]             db_limit,
-  input  logic                    gate,
-  input  logic [SEQ_W-1:0]        retired,
+    input mps_e             mps,
+    input rcb_e             rcb,
+    input logic [     15:0] req_id,
+    input logic             db_enable,
+    input logic [     27:0] db_base,
+    input logic [     27:0] db_limit,
+    input logic             gate,
+    input logic [SEQ_W-1:0] retired,
 
-  // Requests from the receive checker
-  input  logic                    np_valid,
-  input  logic [TLP_HDR_W-1:0]    np_hdr,
-  input  logic [SEQ_W-1:0]        np_stamp,
-  input  logic                    np_unsup,
+    // Requests from the receive checker
+    input logic                 np_valid,
+    input logic [TLP_HDR_W-1:0] np_hdr,
+    input logic [    SEQ_W-1:0] np_stamp,
+    input logic                 np_unsup,
 
-  // AXI read requests
-  output logic                    ar_req,
-  output logic [MEM_ADDR_W-1:0]   ar_addr,
-  output logic [AR_LEN_W-1:0]     ar_len,
-  output logic [SLOT_W-1:0]       ar_slot,
-  input  logic                    ar_grant,
+    // AXI read requests
+    output logic                  ar_req,
+    output logic [MEM_ADDR_W-1:0] ar_addr,
+    output logic [  AR_LEN_W-1:0] ar_len,
+    output logic [    SLOT_W-1:0] ar_slot,
+    input  logic                  ar_grant,
 
-  // Read data of this port's slots
-  input  logic                    r_valid,
-  input  logic [SLOT_W-1:0]       r_slot,
-  input  logic                    r_last,
-  input  logic                    r_error,
-  output logic [SLOT_LINE_W-1:0]  r_line,
+    // Read data of this port's slots
+    input  logic                   r_valid,
+    input  logic [     SLOT_W-1:0] r_slot,
+    input  logic                   r_last,
+    input  logic                   r_error,
+    output logic [SLOT_LINE_W-1:0] r_line,
 
-  // Completions toward the beat engine
-  output logic                    cpl_valid,
-  output cpl_cmd_t                cpl_cmd,
-  input  logic                    cpl_grant,
-  input  logic                    slot_release,
-  input  logic [1:0]              slot_release_count,
+    // Completions toward the beat engine
+    output logic           cpl_valid,
+    output cpl_cmd_t       cpl_cmd,
+    input  logic           cpl_grant,
+    input  logic           slot_release,
+    input  logic     [1:0] slot_release_count,
 
-  // Errors
-  output logic                    ur_error,
-  output logic                    ca_error,
-  output logic [TLP_HDR_W-1:0]    ca_hdr,
+    // Errors
+    output logic                 ur_error,
+    output logic                 ca_error,
+    output logic [TLP_HDR_W-1:0] ca_hdr,
 
-  output logic                    idle
+    output logic idle
 );
 
   typedef enum logic [1:0] {
@@ -64,29 +64,29 @@ module snd_dma_rdq
   // ===========================================================================
   // Request capture
   // ===========================================================================
-  rd_entry_t             ring [DRD_RING];
-  logic [DRD_RING-1:0]   met;
-  logic [RD_PTR_W-1:0]   alloc_ptr;
-  logic [RD_PTR_W-1:0]   walk_ptr;
-  logic [RD_PTR_W-1:0]   plan_ptr;
+  rd_entry_t                ring         [DRD_RING];
+  logic      [DRD_RING-1:0] met;
+  logic      [RD_PTR_W-1:0] alloc_ptr;
+  logic      [RD_PTR_W-1:0] walk_ptr;
+  logic      [RD_PTR_W-1:0] plan_ptr;
 
-  fmt_type_t             np_fmt;
-  logic [63:2]           np_addr;
-  logic [RD_LEN_W-1:0]   np_dws;
-  logic [3:0]            np_first_be;
-  logic [3:0]            np_last_be;
-  logic [1:0]            first_offset;
-  logic [1:0]            first_top;
-  logic [1:0]            last_top;
-  logic                  np_mem;
-  logic                  np_doorbell;
-  rd_entry_t             entry_in;
+  fmt_type_t                np_fmt;
+  logic      [        63:2] np_addr;
+  logic      [RD_LEN_W-1:0] np_dws;
+  logic      [         3:0] np_first_be;
+  logic      [         3:0] np_last_be;
+  logic      [         1:0] first_offset;
+  logic      [         1:0] first_top;
+  logic      [         1:0] last_top;
+  logic                     np_mem;
+  logic                     np_doorbell;
+  rd_entry_t                entry_in;
 
-  assign np_fmt      = hdr_fmt_type(np_hdr);
-  assign np_addr     = hdr_addr(np_hdr)[63:2];
-  assign np_dws      = (hdr_length(np_hdr) == '0) ? RD_LEN_W'(1024) : RD_LEN_W'(hdr_length(np_hdr));
+  assign np_fmt = hdr_fmt_type(np_hdr);
+  assign np_addr = hdr_addr(np_hdr) [63:2];
+  assign np_dws = (hdr_length(np_hdr) == '0) ? RD_LEN_W'(1024) : RD_LEN_W'(hdr_length(np_hdr));
   assign np_first_be = hdr_first_be(np_hdr);
-  assign np_last_be  = hdr_last_be(np_hdr);
+  assign np_last_be = hdr_last_be(np_hdr);
   assign np_mem      = (np_fmt == FT_MRD32) || (np_fmt == FT_MRD64) ||
                        (np_fmt == FT_MRDLK32) || (np_fmt == FT_MRDLK64);
   assign np_doorbell = db_enable && (np_addr[63:MEM_ADDR_W] == '0) &&
@@ -163,16 +163,16 @@ module snd_dma_rdq
   // ===========================================================================
   // Staging slots
   // ===========================================================================
-  logic [SLOT_PTR_W-1:0]                    slot_alloc;
-  logic [SLOT_PTR_W-1:0]                    slot_free;
-  logic [SLOTS_PER_PORT-1:0]                slot_done;
-  logic [SLOTS_PER_PORT-1:0]                slot_error;
+  logic [    SLOT_PTR_W-1:0]                  slot_alloc;
+  logic [    SLOT_PTR_W-1:0]                  slot_free;
+  logic [SLOTS_PER_PORT-1:0]                  slot_done;
+  logic [SLOTS_PER_PORT-1:0]                  slot_error;
   logic [SLOTS_PER_PORT-1:0][SLOT_LINE_W-1:0] slot_line;
-  logic                                     slot_room;
-  logic                                     slot_take;
-  logic                                     slot_fake;
-  logic                                     drain_free;
-  logic [1:0]                               free_count;
+  logic                                       slot_room;
+  logic                                       slot_take;
+  logic                                       slot_fake;
+  logic                                       drain_free;
+  logic [               1:0]                  free_count;
 
   assign slot_room = (slot_alloc - slot_free) != SLOT_PTR_W'(SLOTS_PER_PORT);
   assign r_line    = slot_line[r_slot];
@@ -180,16 +180,16 @@ module snd_dma_rdq
   // ===========================================================================
   // AR walk
   // ===========================================================================
-  logic                  walk_busy;
-  logic [DW_ADDR_W-1:3]  walk_addr;
-  logic [DW_ADDR_W-1:0]  walk_end;
-  logic [DW_ADDR_W-1:0]  region_next;
-  logic [DW_ADDR_W-1:0]  region_end;
-  logic [6:3]            region_tail;
-  logic [RD_IDX_W-1:0]   walk_idx;
-  logic                  walk_plain;
-  logic                  walk_skip;
-  logic                  walk_start;
+  logic                 walk_busy;
+  logic [DW_ADDR_W-1:3] walk_addr;
+  logic [DW_ADDR_W-1:0] walk_end;
+  logic [DW_ADDR_W-1:0] region_next;
+  logic [DW_ADDR_W-1:0] region_end;
+  logic [          6:3] region_tail;
+  logic [ RD_IDX_W-1:0] walk_idx;
+  logic                 walk_plain;
+  logic                 walk_skip;
+  logic                 walk_start;
 
   assign walk_idx    = walk_ptr[RD_IDX_W-1:0];
   assign walk_plain  = !ring[walk_idx].unsup && !ring[walk_idx].zero;
@@ -200,12 +200,12 @@ module snd_dma_rdq
   assign region_end  = (region_next < walk_end) ? region_next : walk_end;
   assign region_tail = 4'((region_end[6:0] - 7'd1) >> 3);
 
-  assign ar_req    = walk_busy && slot_room && !gate;
-  assign ar_addr   = {walk_addr, 5'd0};
-  assign ar_len    = region_tail - walk_addr[6:3];
-  assign ar_slot   = slot_alloc[SLOT_W-1:0];
-  assign slot_fake = walk_busy && slot_room && gate;
-  assign slot_take = ar_grant || slot_fake;
+  assign ar_req      = walk_busy && slot_room && !gate;
+  assign ar_addr     = {walk_addr, 5'd0};
+  assign ar_len      = region_tail - walk_addr[6:3];
+  assign ar_slot     = slot_alloc[SLOT_W-1:0];
+  assign slot_fake   = walk_busy && slot_room && gate;
+  assign slot_take   = ar_grant || slot_fake;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -233,37 +233,37 @@ module snd_dma_rdq
   // ===========================================================================
   // Completion planner
   // ===========================================================================
-  plan_state_e           plan_state;
-  logic [31:0]           plan_dw0;
-  logic [31:0]           plan_dw1;
-  logic [DW_ADDR_W-1:0]  plan_base;
-  logic                  plan_wide;
-  logic                  plan_locked;
-  logic                  plan_zero;
-  logic [RD_IDX_W-1:0]   head;
-  logic [DW_ADDR_W-1:0]  plan_addr;
-  logic [DW_ADDR_W-1:0]  plan_end;
-  logic [BC_W-1:0]       plan_bc;
-  logic [6:0]            plan_lower;
-  logic [SLOT_PTR_W-1:0] plan_slot;
-  logic [2:0]            plan_status;
-  logic                  plan_abort;
-  logic                  plan_load;
-  logic                  plan_release;
+  plan_state_e                  plan_state;
+  logic        [          31:0] plan_dw0;
+  logic        [          31:0] plan_dw1;
+  logic        [ DW_ADDR_W-1:0] plan_base;
+  logic                         plan_wide;
+  logic                         plan_locked;
+  logic                         plan_zero;
+  logic        [  RD_IDX_W-1:0] head;
+  logic        [ DW_ADDR_W-1:0] plan_addr;
+  logic        [ DW_ADDR_W-1:0] plan_end;
+  logic        [      BC_W-1:0] plan_bc;
+  logic        [           6:0] plan_lower;
+  logic        [SLOT_PTR_W-1:0] plan_slot;
+  logic        [           2:0] plan_status;
+  logic                         plan_abort;
+  logic                         plan_load;
+  logic                         plan_release;
 
-  logic [DW_ADDR_W-1:0]  mps_end;
-  logic [DW_ADDR_W-1:0]  cpl_end;
-  logic                  cpl_last;
-  logic [CPL_DW_W-1:0]   cpl_dws;
-  logic [7:0]            cpl_span;
-  logic                  cpl_cross;
-  logic                  cpl_region_end;
-  logic [SLOT_W-1:0]     slot_next;
-  logic                  data_in;
-  logic                  data_bad;
-  logic [DW_ADDR_W-1:0]  drain_next;
+  logic        [ DW_ADDR_W-1:0] mps_end;
+  logic        [ DW_ADDR_W-1:0] cpl_end;
+  logic                         cpl_last;
+  logic        [  CPL_DW_W-1:0] cpl_dws;
+  logic        [           7:0] cpl_span;
+  logic                         cpl_cross;
+  logic                         cpl_region_end;
+  logic        [    SLOT_W-1:0] slot_next;
+  logic                         data_in;
+  logic                         data_bad;
+  logic        [ DW_ADDR_W-1:0] drain_next;
 
-  assign head      = plan_ptr[RD_IDX_W-1:0];
+  assign head = plan_ptr[RD_IDX_W-1:0];
   assign plan_load = (plan_state == PLAN_IDLE) && (plan_ptr != alloc_ptr) &&
                      ((plan_ptr != walk_ptr) || walk_busy) &&
                      (met[head] || gate);
@@ -278,17 +278,17 @@ module snd_dma_rdq
     end
   end
 
-  assign cpl_last       = !(mps_end < plan_end);
-  assign cpl_end        = cpl_last ? plan_end : mps_end;
-  assign cpl_dws        = CPL_DW_W'(cpl_end - plan_addr);
-  assign cpl_span       = 8'(plan_addr[REGION_DW_W-1:0]) + 8'(cpl_dws) - 8'd1;
-  assign cpl_cross      = cpl_span[REGION_DW_W];
+  assign cpl_last = !(mps_end < plan_end);
+  assign cpl_end = cpl_last ? plan_end : mps_end;
+  assign cpl_dws = CPL_DW_W'(cpl_end - plan_addr);
+  assign cpl_span = 8'(plan_addr[REGION_DW_W-1:0]) + 8'(cpl_dws) - 8'd1;
+  assign cpl_cross = cpl_span[REGION_DW_W];
   assign cpl_region_end = cpl_last || (cpl_end[REGION_DW_W-1:0] == '0);
-  assign slot_next      = plan_slot[SLOT_W-1:0] + 1'b1;
-  assign data_in        = slot_done[plan_slot[SLOT_W-1:0]] && (!cpl_cross || slot_done[slot_next]);
-  assign data_bad       = slot_error[plan_slot[SLOT_W-1:0]] || (cpl_cross && slot_error[slot_next]);
-  assign free_count     = 2'(cpl_cross) + 2'(cpl_region_end);
-  assign drain_next     = {plan_addr[DW_ADDR_W-1:REGION_DW_W] + 1'b1, REGION_DW_W'(0)};
+  assign slot_next = plan_slot[SLOT_W-1:0] + 1'b1;
+  assign data_in = slot_done[plan_slot[SLOT_W-1:0]] && (!cpl_cross || slot_done[slot_next]);
+  assign data_bad = slot_error[plan_slot[SLOT_W-1:0]] || (cpl_cross && slot_error[slot_next]);
+  assign free_count = 2'(cpl_cross) + 2'(cpl_region_end);
+  assign drain_next = {plan_addr[DW_ADDR_W-1:REGION_DW_W] + 1'b1, REGION_DW_W'(0)};
 
   // A drained slot is released only once the engine has released every
   // earlier slot of the port, which keeps the free pointer in order.
@@ -308,11 +308,11 @@ module snd_dma_rdq
 
   // Completion header
   always_comb begin
-    logic [7:0]  fmt;
-    logic [9:0]  length;
+    logic [ 7:0] fmt;
+    logic [ 9:0] length;
     logic [11:0] count;
-    logic [6:0]  lower;
-    logic [2:0]  status;
+    logic [ 6:0] lower;
+    logic [ 2:0] status;
     if (plan_state == PLAN_SEND) begin
       fmt    = plan_locked ? FT_CPLDLK : FT_CPLD;
       length = 10'(cpl_dws);
@@ -332,18 +332,19 @@ module snd_dma_rdq
       count  = plan_bc[11:0];
       lower  = plan_lower;
     end
-    cpl_cmd            = '0;
-    cpl_cmd.hdr[DW0+:32] = {fmt, 1'b0, plan_dw0[22:20], 1'b0, plan_dw0[18], 4'b0000,
-                            plan_dw0[13:12], 2'b00, length};
+    cpl_cmd = '0;
+    cpl_cmd.hdr[DW0+:32] = {
+      fmt, 1'b0, plan_dw0[22:20], 1'b0, plan_dw0[18], 4'b0000, plan_dw0[13:12], 2'b00, length
+    };
     cpl_cmd.hdr[DW1+:32] = {req_id, status, 1'b0, count};
     cpl_cmd.hdr[DW2+:32] = {plan_dw1[31:16], plan_dw1[15:8], 1'b0, lower};
-    cpl_cmd.data  = (plan_state == PLAN_SEND);
-    cpl_cmd.zero  = (plan_state == PLAN_SINGLE) && plan_zero && !plan_abort;
+    cpl_cmd.data = (plan_state == PLAN_SEND);
+    cpl_cmd.zero = (plan_state == PLAN_SINGLE) && plan_zero && !plan_abort;
     cpl_cmd.start = plan_addr[7:0];
-    cpl_cmd.dws   = cpl_dws;
-    cpl_cmd.slot  = plan_slot[SLOT_W-1:0];
+    cpl_cmd.dws = cpl_dws;
+    cpl_cmd.slot = plan_slot[SLOT_W-1:0];
     cpl_cmd.frees = (plan_state == PLAN_SEND) ? free_count : 2'd0;
-    cpl_cmd.last  = (plan_state == PLAN_SINGLE) || cpl_last;
+    cpl_cmd.last = (plan_state == PLAN_SINGLE) || cpl_last;
   end
 
   always_ff @(posedge clk) begin
@@ -488,10 +489,10 @@ module snd_dma_rdq
       end
 
       if (slot_release) begin
-        slot_free <= slot_free + SLOT_PTR_W'(slot_release_count);
+        slot_free                        <= slot_free + SLOT_PTR_W'(slot_release_count);
         slot_done[slot_free[SLOT_W-1:0]] <= 1'b0;
         if (slot_release_count == 2'd2) begin
-          slot_done[slot_free[SLOT_W-1:0] + 1'b1] <= 1'b0;
+          slot_done[slot_free[SLOT_W-1:0]+1'b1] <= 1'b0;
         end
       end else if (drain_free) begin
         slot_free                        <= slot_free + 1'b1;

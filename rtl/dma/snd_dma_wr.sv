@@ -7,111 +7,111 @@ module snd_dma_wr
   import snd_pkg::*;
   import snd_dma_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [NUM_PORTS-1:0]                 gate,
+    input logic [NUM_PORTS-1:0] gate,
 
-  // Write commands per port
-  input  logic [NUM_PORTS-1:0]                 cmd_valid,
-  input  wr_cmd_t [NUM_PORTS-1:0]              cmd,
-  output logic [NUM_PORTS-1:0]                 cmd_taken,
+    // Write commands per port
+    input  logic    [NUM_PORTS-1:0] cmd_valid,
+    input  wr_cmd_t [NUM_PORTS-1:0] cmd,
+    output logic    [NUM_PORTS-1:0] cmd_taken,
 
-  // Posted buffer reads per port
-  output logic [NUM_PORTS-1:0]                 rd_en,
-  output logic [NUM_PORTS-1:0][PRX_HALF_W-1:0] rd_half,
-  input  logic [NUM_PORTS-1:0][MEM_DATA_W-1:0] rd_data,
+    // Posted buffer reads per port
+    output logic [NUM_PORTS-1:0]                 rd_en,
+    output logic [NUM_PORTS-1:0][PRX_HALF_W-1:0] rd_half,
+    input  logic [NUM_PORTS-1:0][MEM_DATA_W-1:0] rd_data,
 
-  // Progress per port
-  output logic [NUM_PORTS-1:0]                 readout_valid,
-  output logic [POST_IDX_W-1:0]                readout_entry,
-  output logic [NUM_PORTS-1:0]                 resp_valid,
-  output logic [NUM_PORTS-1:0]                 resp_error,
+    // Progress per port
+    output logic [ NUM_PORTS-1:0] readout_valid,
+    output logic [POST_IDX_W-1:0] readout_entry,
+    output logic [ NUM_PORTS-1:0] resp_valid,
+    output logic [ NUM_PORTS-1:0] resp_error,
 
-  // Memory write address
-  output logic                                 m_axi_awvalid,
-  input  logic                                 m_axi_awready,
-  output logic [MEM_ID_W-1:0]                  m_axi_awid,
-  output logic [MEM_ADDR_W-1:0]                m_axi_awaddr,
-  output logic [AXI_LEN_W-1:0]                 m_axi_awlen,
-  output logic [2:0]                           m_axi_awsize,
-  output logic [1:0]                           m_axi_awburst,
+    // Memory write address
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [  MEM_ID_W-1:0] m_axi_awid,
+    output logic [MEM_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
 
-  // Memory write data
-  output logic                                 m_axi_wvalid,
-  input  logic                                 m_axi_wready,
-  output logic [MEM_DATA_W-1:0]                m_axi_wdata,
-  output logic [MEM_STRB_W-1:0]                m_axi_wstrb,
-  output logic                                 m_axi_wlast,
+    // Memory write data
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    output logic [MEM_DATA_W-1:0] m_axi_wdata,
+    output logic [MEM_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
 
-  // Memory write response
-  input  logic                                 m_axi_bvalid,
-  output logic                                 m_axi_bready,
-  input  logic [PORT_W-1:0]                    m_axi_bid,
-  input  logic [1:0]                           m_axi_bresp,
+    // Memory write response
+    input  logic              m_axi_bvalid,
+    output logic              m_axi_bready,
+    input  logic [PORT_W-1:0] m_axi_bid,
+    input  logic [       1:0] m_axi_bresp,
 
-  output logic [OUTSTANDING_W-1:0]             outstanding
+    output logic [OUTSTANDING_W-1:0] outstanding
 );
 
-  localparam logic [2:0] SIZE_32B   = 3'd5;
+  localparam logic [2:0] SIZE_32B = 3'd5;
   localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam int         SKID_CNT_W = $clog2(WSKID_DEPTH + 1);
+  localparam int SKID_CNT_W = $clog2(WSKID_DEPTH + 1);
 
-  logic [NUM_PORTS-1:0]  aw_req;
-  logic [NUM_PORTS-1:0]  aw_grant;
-  logic                  aw_open;
-  logic                  aw_load;
-  wr_cmd_t               aw_cmd;
-  logic [PORT_W-1:0]     aw_port;
+  logic    [   NUM_PORTS-1:0] aw_req;
+  logic    [   NUM_PORTS-1:0] aw_grant;
+  logic                       aw_open;
+  logic                       aw_load;
+  wr_cmd_t                    aw_cmd;
+  logic    [      PORT_W-1:0] aw_port;
 
-  logic                  order_in_ready;
-  logic                  order_valid;
-  logic                  order_pop;
-  logic [2:0]            order_count;
-  logic                  skid_in_ready;
-  worder_t               order_in;
-  worder_t               order;
+  logic                       order_in_ready;
+  logic                       order_valid;
+  logic                       order_pop;
+  logic    [             2:0] order_count;
+  logic                       skid_in_ready;
+  worder_t                    order_in;
+  worder_t                    order;
 
-  logic [WR_BEAT_W-1:0]  beat;
-  logic                  beat_last;
-  logic                  issue;
-  logic [MEM_STRB_W-1:0] beat_strb;
+  logic    [   WR_BEAT_W-1:0] beat;
+  logic                       beat_last;
+  logic                       issue;
+  logic    [  MEM_STRB_W-1:0] beat_strb;
 
-  logic                  read_valid;
-  logic [PORT_W-1:0]     read_port;
-  logic [LANE_W-1:0]     read_lane;
-  logic [MEM_STRB_W-1:0] read_strb;
-  logic                  read_last;
-  logic [POST_IDX_W-1:0] read_entry;
-  logic [MEM_DATA_W-1:0] read_line;
-  logic [MEM_DATA_W-1:0] prev_line;
-  logic [2*MEM_DATA_W-1:0] line_pair;
+  logic                       read_valid;
+  logic    [      PORT_W-1:0] read_port;
+  logic    [      LANE_W-1:0] read_lane;
+  logic    [  MEM_STRB_W-1:0] read_strb;
+  logic                       read_last;
+  logic    [  POST_IDX_W-1:0] read_entry;
+  logic    [  MEM_DATA_W-1:0] read_line;
+  logic    [  MEM_DATA_W-1:0] prev_line;
+  logic    [2*MEM_DATA_W-1:0] line_pair;
 
-  wbeat_t                skid_in;
-  wbeat_t                skid_out;
-  logic                  skid_valid;
-  logic [SKID_CNT_W-1:0] skid_count;
-  logic                  w_load;
+  wbeat_t                     skid_in;
+  wbeat_t                     skid_out;
+  logic                       skid_valid;
+  logic    [  SKID_CNT_W-1:0] skid_count;
+  logic                       w_load;
 
-  logic                  b_take;
-  logic [PORT_W-1:0]     b_port;
+  logic                       b_take;
+  logic    [      PORT_W-1:0] b_port;
 
   // ===========================================================================
   // AW arbitration and register
   // ===========================================================================
-  assign aw_req  = cmd_valid & ~gate;
+  assign aw_req = cmd_valid & ~gate;
   assign aw_open = (!m_axi_awvalid || m_axi_awready) && order_in_ready &&
                    (outstanding != OUTSTANDING_W'(WRITES_MAX));
   assign aw_load = aw_open && (aw_req != '0);
 
   snd_rr_arb #(
-    .N (NUM_PORTS)
+      .N(NUM_PORTS)
   ) u_aw_arb (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req     (aw_req),
-    .advance (aw_load),
-    .grant   (aw_grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (aw_req),
+      .advance(aw_load),
+      .grant  (aw_grant)
   );
 
   assign aw_port   = aw_grant[1] ? 1'b1 : 1'b0;
@@ -153,19 +153,19 @@ module snd_dma_wr
   assign order_in.cmd  = aw_cmd;
 
   snd_fifo #(
-    .WIDTH ($bits(worder_t)),
-    .DEPTH (WORDER_DEPTH)
+      .WIDTH($bits(worder_t)),
+      .DEPTH(WORDER_DEPTH)
   ) u_order_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (aw_load),
-    .in_ready  (order_in_ready),
-    .in_data   (order_in),
-    .out_valid (order_valid),
-    .out_ready (order_pop),
-    .out_data  (order),
-    .count     (order_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (aw_load),
+      .in_ready (order_in_ready),
+      .in_data  (order_in),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data (order),
+      .count    (order_count)
   );
 
   // ===========================================================================
@@ -258,19 +258,19 @@ module snd_dma_wr
   assign readout_entry = read_entry;
 
   snd_fifo #(
-    .WIDTH ($bits(wbeat_t)),
-    .DEPTH (WSKID_DEPTH)
+      .WIDTH($bits(wbeat_t)),
+      .DEPTH(WSKID_DEPTH)
   ) u_skid_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (read_valid),
-    .in_ready  (skid_in_ready),
-    .in_data   (skid_in),
-    .out_valid (skid_valid),
-    .out_ready (w_load),
-    .out_data  (skid_out),
-    .count     (skid_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (read_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (skid_in),
+      .out_valid(skid_valid),
+      .out_ready(w_load),
+      .out_data (skid_out),
+      .count    (skid_count)
   );
 
   // ===========================================================================

@@ -7,83 +7,83 @@ module snd_us_dma_chk
   import snd_pkg::*;
   import snd_dma_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Memory port
-  input  logic                                 m_axi_awvalid,
-  input  logic                                 m_axi_awready,
-  input  logic [MEM_ID_W-1:0]                  m_axi_awid,
-  input  logic [MEM_ADDR_W-1:0]                m_axi_awaddr,
-  input  logic [AXI_LEN_W-1:0]                 m_axi_awlen,
-  input  logic [2:0]                           m_axi_awsize,
-  input  logic [1:0]                           m_axi_awburst,
-  input  logic                                 m_axi_wvalid,
-  input  logic                                 m_axi_wready,
-  input  logic [MEM_DATA_W-1:0]                m_axi_wdata,
-  input  logic [MEM_STRB_W-1:0]                m_axi_wstrb,
-  input  logic                                 m_axi_wlast,
-  input  logic                                 m_axi_bvalid,
-  input  logic                                 m_axi_bready,
-  input  logic [MEM_ID_W-1:0]                  m_axi_bid,
-  input  logic                                 m_axi_arvalid,
-  input  logic                                 m_axi_arready,
-  input  logic [MEM_ID_W-1:0]                  m_axi_arid,
-  input  logic [MEM_ADDR_W-1:0]                m_axi_araddr,
-  input  logic [AXI_LEN_W-1:0]                 m_axi_arlen,
-  input  logic [2:0]                           m_axi_arsize,
-  input  logic [1:0]                           m_axi_arburst,
+    // Memory port
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [  MEM_ID_W-1:0] m_axi_awid,
+    input logic [MEM_ADDR_W-1:0] m_axi_awaddr,
+    input logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    input logic [           2:0] m_axi_awsize,
+    input logic [           1:0] m_axi_awburst,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [MEM_DATA_W-1:0] m_axi_wdata,
+    input logic [MEM_STRB_W-1:0] m_axi_wstrb,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+    input logic [  MEM_ID_W-1:0] m_axi_bid,
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [  MEM_ID_W-1:0] m_axi_arid,
+    input logic [MEM_ADDR_W-1:0] m_axi_araddr,
+    input logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    input logic [           2:0] m_axi_arsize,
+    input logic [           1:0] m_axi_arburst,
 
-  // Interrupts
-  input  logic                                 msi_valid,
-  input  logic                                 msi_ready,
-  input  logic [PORT_W-1:0]                    msi_port,
-  input  logic [15:0]                          msi_rid,
-  input  logic [31:0]                          msi_offset,
-  input  logic [31:0]                          msi_data,
-  input  logic [NUM_PORTS-1:0][3:0]            intx,
+    // Interrupts
+    input logic                      msi_valid,
+    input logic                      msi_ready,
+    input logic [   PORT_W-1:0]      msi_port,
+    input logic [         15:0]      msi_rid,
+    input logic [         31:0]      msi_offset,
+    input logic [         31:0]      msi_data,
+    input logic [NUM_PORTS-1:0][3:0] intx,
 
-  // Port streams
-  input  logic [NUM_PORTS-1:0]                 gate,
-  input  logic [NUM_PORTS-1:0]                 flush,
-  input  logic [NUM_PORTS-1:0]                 post_valid,
-  input  logic [NUM_PORTS-1:0]                 post_ready,
-  input  logic [NUM_PORTS-1:0]                 post_free,
-  input  logic [NUM_PORTS-1:0][SEQ_W-1:0]      retired,
-  input  logic [NUM_PORTS-1:0]                 np_valid,
-  input  logic [NUM_PORTS-1:0][SEQ_W-1:0]      np_stamp,
-  input  logic [NUM_PORTS-1:0]                 np_free,
-  input  logic [NUM_PORTS-1:0]                 cpl_valid,
-  input  logic [NUM_PORTS-1:0]                 cpl_ready,
-  input  logic [NUM_PORTS-1:0]                 cpl_sop,
-  input  logic [NUM_PORTS-1:0]                 cpl_eop,
-  input  logic [NUM_PORTS-1:0][TLP_HDR_W-1:0]  cpl_hdr,
-  input  logic [NUM_PORTS-1:0][TLP_DATA_W-1:0] cpl_data,
-  input  logic [NUM_PORTS-1:0][TLP_KEEP_W-1:0] cpl_keep,
+    // Port streams
+    input logic [NUM_PORTS-1:0]                 gate,
+    input logic [NUM_PORTS-1:0]                 flush,
+    input logic [NUM_PORTS-1:0]                 post_valid,
+    input logic [NUM_PORTS-1:0]                 post_ready,
+    input logic [NUM_PORTS-1:0]                 post_free,
+    input logic [NUM_PORTS-1:0][     SEQ_W-1:0] retired,
+    input logic [NUM_PORTS-1:0]                 np_valid,
+    input logic [NUM_PORTS-1:0][     SEQ_W-1:0] np_stamp,
+    input logic [NUM_PORTS-1:0]                 np_free,
+    input logic [NUM_PORTS-1:0]                 cpl_valid,
+    input logic [NUM_PORTS-1:0]                 cpl_ready,
+    input logic [NUM_PORTS-1:0]                 cpl_sop,
+    input logic [NUM_PORTS-1:0]                 cpl_eop,
+    input logic [NUM_PORTS-1:0][ TLP_HDR_W-1:0] cpl_hdr,
+    input logic [NUM_PORTS-1:0][TLP_DATA_W-1:0] cpl_data,
+    input logic [NUM_PORTS-1:0][TLP_KEEP_W-1:0] cpl_keep,
 
-  // Internal
-  input  logic [OUTSTANDING_W-1:0]             outstanding,
-  input  logic [NUM_PORTS-1:0]                 wr_rd_en,
-  input  logic [NUM_PORTS-1:0]                 msi_rd_en,
-  input  logic [NUM_PORTS-1:0]                 ar_grant,
-  input  logic [NUM_PORTS-1:0][RD_IDX_W-1:0]   walk_idx,
-  input  logic [NUM_PORTS-1:0][1:0]            cmd_count,
-  input  logic [NUM_PORTS-1:0]                 resp_take,
-  input  logic [NUM_PORTS-1:0]                 resp_in_ready,
-  input  logic [NUM_PORTS-1:0]                 resp_out_valid,
-  input  logic [NUM_PORTS-1:0][POST_IDX_W:0]   resp_count,
-  input  logic [NUM_PORTS-1:0]                 resp_push,
-  input  logic [2:0]                           order_count,
-  input  logic                                 skid_push,
-  input  logic                                 skid_in_ready,
-  input  logic [NUM_PORTS-1:0]                 beat_push,
-  input  logic [NUM_PORTS-1:0]                 beat_in_ready,
-  input  logic [NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beat_count,
-  input  logic [NUM_PORTS-1:0]                 hdr_push,
-  input  logic [NUM_PORTS-1:0]                 hdr_in_ready,
-  input  logic [NUM_PORTS-1:0]                 hdr_pop,
-  input  logic [NUM_PORTS-1:0]                 hdr_valid,
-  input  logic [NUM_PORTS-1:0][CPL_HDR_CNT_W-1:0] hdr_count
+    // Internal
+    input logic [OUTSTANDING_W-1:0]                     outstanding,
+    input logic [    NUM_PORTS-1:0]                     wr_rd_en,
+    input logic [    NUM_PORTS-1:0]                     msi_rd_en,
+    input logic [    NUM_PORTS-1:0]                     ar_grant,
+    input logic [    NUM_PORTS-1:0][      RD_IDX_W-1:0] walk_idx,
+    input logic [    NUM_PORTS-1:0][               1:0] cmd_count,
+    input logic [    NUM_PORTS-1:0]                     resp_take,
+    input logic [    NUM_PORTS-1:0]                     resp_in_ready,
+    input logic [    NUM_PORTS-1:0]                     resp_out_valid,
+    input logic [    NUM_PORTS-1:0][      POST_IDX_W:0] resp_count,
+    input logic [    NUM_PORTS-1:0]                     resp_push,
+    input logic [              2:0]                     order_count,
+    input logic                                         skid_push,
+    input logic                                         skid_in_ready,
+    input logic [    NUM_PORTS-1:0]                     beat_push,
+    input logic [    NUM_PORTS-1:0]                     beat_in_ready,
+    input logic [    NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beat_count,
+    input logic [    NUM_PORTS-1:0]                     hdr_push,
+    input logic [    NUM_PORTS-1:0]                     hdr_in_ready,
+    input logic [    NUM_PORTS-1:0]                     hdr_pop,
+    input logic [    NUM_PORTS-1:0]                     hdr_valid,
+    input logic [    NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_count
 );
 
   localparam int AW_QUEUE = 64;
@@ -91,31 +91,55 @@ module snd_us_dma_chk
   // ===========================================================================
   // Handshake stability
   // ===========================================================================
-  a_aw_stable : assert property (
+  a_aw_stable :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && !m_axi_awready |=>
-      m_axi_awvalid && $stable(m_axi_awid) && $stable(m_axi_awaddr) && $stable(m_axi_awlen)
-  );
+      m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
 
-  a_w_stable : assert property (
+  a_w_stable :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     m_axi_wvalid && !m_axi_wready |=>
-      m_axi_wvalid && $stable(m_axi_wdata) && $stable(m_axi_wstrb) && $stable(m_axi_wlast)
-  );
+      m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
 
-  a_ar_stable : assert property (
+  a_ar_stable :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && !m_axi_arready |=>
-      m_axi_arvalid && $stable(m_axi_arid) && $stable(m_axi_araddr) && $stable(m_axi_arlen)
-  );
+      m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
 
-  a_msi_stable : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    msi_valid && !msi_ready |=>
-      msi_valid && $stable(msi_port) && $stable(msi_rid) && $stable(msi_offset) && $stable(msi_data)
-  );
+  a_msi_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) msi_valid && !msi_ready |=> msi_valid && $stable(
+      msi_port
+  ) && $stable(
+      msi_rid
+  ) && $stable(
+      msi_offset
+  ) && $stable(
+      msi_data
+  ));
 
-  a_valid_low_in_reset : assert property (
+  a_valid_low_in_reset :
+  assert property (
     @(posedge clk) !rst_n |=> !rst_n || (!m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
                                          !msi_valid && !m_axi_bready)
   );
@@ -123,33 +147,33 @@ module snd_us_dma_chk
   // ===========================================================================
   // Burst shape
   // ===========================================================================
-  a_aw_shape : assert property (
+  a_aw_shape :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     m_axi_awvalid |-> (m_axi_awsize == 3'd5) && (m_axi_awburst == 2'b01) &&
                       (m_axi_awlen <= 8'd8) && (m_axi_awaddr[4:0] == '0) &&
                       (m_axi_awid < MEM_ID_W'(NUM_PORTS))
   );
 
-  a_ar_shape : assert property (
+  a_ar_shape :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     m_axi_arvalid |-> (m_axi_arsize == 3'd5) && (m_axi_arburst == 2'b01) &&
                       (m_axi_arlen <= 8'd15) && (m_axi_araddr[4:0] == '0) &&
                       ((32'(m_axi_araddr[8:5]) + 32'(m_axi_arlen)) < 16)
   );
 
-  a_bid_port : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    m_axi_bvalid |-> m_axi_bid < MEM_ID_W'(NUM_PORTS)
-  );
+  a_bid_port :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid < MEM_ID_W'(NUM_PORTS));
 
   // W beats per burst against AWLEN, bursts in AW order from first presentation
-  logic [AXI_LEN_W-1:0] aw_len_q [AW_QUEUE];
-  logic [6:0]           aw_wr;
-  logic [6:0]           aw_rd;
+  logic [AXI_LEN_W-1:0] aw_len_q    [AW_QUEUE];
+  logic [          6:0] aw_wr;
+  logic [          6:0] aw_rd;
   logic                 aw_shown;
-  logic [AXI_LEN_W:0]   w_beats;
+  logic [  AXI_LEN_W:0] w_beats;
   logic                 aw_first;
-  logic [6:0]           writes_open;
+  logic [          6:0] writes_open;
 
   assign aw_first = m_axi_awvalid && !aw_shown;
 
@@ -172,42 +196,39 @@ module snd_us_dma_chk
           aw_rd <= aw_rd + 1'b1;
         end
       end
-      writes_open <= writes_open + 7'(m_axi_awvalid && m_axi_awready) -
-                     7'(m_axi_bvalid && m_axi_bready);
+      writes_open <= writes_open + 7'(m_axi_awvalid && m_axi_awready) - 7'(m_axi_bvalid && m_axi_bready);
     end
   end
 
-  a_w_after_aw : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid |-> aw_rd != aw_wr
-  );
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_rd != aw_wr);
 
-  a_w_burst_length : assert property (
+  a_w_burst_length :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     m_axi_wvalid && m_axi_wready |->
       (m_axi_wlast == (w_beats == (AXI_LEN_W + 1)'(aw_len_q[aw_rd[5:0]])))
   );
 
-  a_writes_max : assert property (
+  a_writes_max :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     (writes_open <= 7'(WRITES_MAX)) && (outstanding <= OUTSTANDING_W'(WRITES_MAX))
   );
 
-  a_b_expected : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    m_axi_bvalid && m_axi_bready |-> outstanding != '0
-  );
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> outstanding != '0);
 
   // ===========================================================================
   // Fences
   // ===========================================================================
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    logic [SEQ_W-1:0]      accepted;
-    logic                  msi_shown;
-    logic [DRD_RING-1:0]   stamp_met;
-    logic [SEQ_W-1:0]      stamps [DRD_RING];
-    logic [RD_IDX_W-1:0]   np_wr;
-    logic [POST_PTR_W:0]   unfreed;
+    logic [   SEQ_W-1:0] accepted;
+    logic                msi_shown;
+    logic [DRD_RING-1:0] stamp_met;
+    logic [   SEQ_W-1:0] stamps    [DRD_RING];
+    logic [RD_IDX_W-1:0] np_wr;
+    logic [POST_PTR_W:0] unfreed;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -219,7 +240,7 @@ module snd_us_dma_chk
       end else begin
         unfreed   <= unfreed + (POST_PTR_W + 1)'(post_valid[p] && post_ready[p]) -
                      (POST_PTR_W + 1)'(post_free[p]);
-        accepted  <= accepted + SEQ_W'(post_valid[p] && post_ready[p]);
+        accepted <= accepted + SEQ_W'(post_valid[p] && post_ready[p]);
         msi_shown <= msi_valid && !msi_ready && (msi_port == PORT_W'(p));
         if (np_valid[p]) begin
           np_wr <= np_wr + 1'b1;
@@ -237,185 +258,176 @@ module snd_us_dma_chk
 
     // An MSI appears only once every older posted TLP of its port retired,
     // and it is itself accepted from the buffer only at its handshake.
-    a_msi_fence : assert property (
+    a_msi_fence :
+    assert property (
       @(posedge clk) disable iff (!rst_n)
       msi_valid && (msi_port == PORT_W'(p)) && !msi_shown |-> accepted == retired[p]
     );
 
-    a_intx_fence : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !$stable(intx[p]) && !$past(flush[p]) |-> $past(accepted == retired[p])
-    );
+    a_intx_fence :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        intx[p]
+    ) && !$past(
+        flush[p]
+    ) |-> $past(
+        accepted == retired[p]
+    ));
 
-    a_retire_order : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      (accepted - retired[p]) <= SEQ_W'(POST_RING)
-    );
+    a_retire_order :
+    assert property (@(posedge clk) disable iff (!rst_n) (accepted - retired[p]) <= SEQ_W'(POST_RING));
 
-    a_free_after_accept : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      post_free[p] |-> unfreed != '0
-    );
+    a_free_after_accept :
+    assert property (@(posedge clk) disable iff (!rst_n) post_free[p] |-> unfreed != '0);
 
-    a_ar_fence : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      ar_grant[p] |-> stamp_met[walk_idx[p]] || gate[p]
-    );
+    a_ar_fence :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_grant[p] |-> stamp_met[walk_idx[p]] || gate[p]);
 
-    a_buffer_read_owner : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      !(wr_rd_en[p] && msi_rd_en[p])
-    );
+    a_buffer_read_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) !(wr_rd_en[p] && msi_rd_en[p]));
 
     // =========================================================================
     // Completion stream
     // =========================================================================
-    a_cpl_stable : assert property (
+    a_cpl_stable :
+    assert property (
       @(posedge clk) disable iff (!rst_n)
       cpl_valid[p] && !cpl_ready[p] |=>
-        cpl_valid[p] && $stable(cpl_sop[p]) && $stable(cpl_eop[p]) && $stable(cpl_data[p]) &&
-        $stable(cpl_keep[p]) && (!cpl_sop[p] || $stable(cpl_hdr[p]))
-    );
+        cpl_valid[p] && $stable(
+        cpl_sop[p]
+    ) && $stable(
+        cpl_eop[p]
+    ) && $stable(
+        cpl_data[p]
+    ) && $stable(
+        cpl_keep[p]
+    ) && (!cpl_sop[p] || $stable(
+        cpl_hdr[p]
+    )));
 
-    a_cpl_no_gap : assert property (
+    a_cpl_no_gap :
+    assert property (
       @(posedge clk) disable iff (!rst_n)
       cpl_valid[p] && cpl_ready[p] && !cpl_eop[p] |=> cpl_valid[p] && !cpl_sop[p]
     );
 
-    a_cpl_np_free : assert property (
+    a_cpl_np_free :
+    assert property (
       @(posedge clk) disable iff (!rst_n)
       np_free[p] |-> cpl_valid[p] && cpl_ready[p] && cpl_eop[p]
     );
 
-    a_cpl_length : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      cpl_valid[p] && cpl_sop[p] |-> hdr_length(cpl_hdr[p]) <= 10'd64
-    );
+    a_cpl_length :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_valid[p] && cpl_sop[p] |-> hdr_length(
+        cpl_hdr[p]
+    ) <= 10'd64);
 
     // =========================================================================
     // FIFOs
     // =========================================================================
-    a_cmd_depth : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      cmd_count[p] <= 2'd2
-    );
+    a_cmd_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) cmd_count[p] <= 2'd2);
 
-    a_resp_push : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      resp_push[p] |-> resp_in_ready[p]
-    );
+    a_resp_push :
+    assert property (@(posedge clk) disable iff (!rst_n) resp_push[p] |-> resp_in_ready[p]);
 
-    a_resp_match : assert property (
+    a_resp_match :
+    assert property (
       @(posedge clk) disable iff (!rst_n)
       resp_take[p] |-> resp_out_valid[p] && (resp_count[p] != '0)
     );
 
-    a_beat_push : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      beat_push[p] |-> beat_in_ready[p]
-    );
+    a_beat_push :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_push[p] |-> beat_in_ready[p]);
 
-    a_beat_depth : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      beat_count[p] <= CPL_BEAT_CNT_W'(CPL_BEATS)
-    );
+    a_beat_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_count[p] <= CPL_BEAT_CNT_W'(CPL_BEATS));
 
-    a_hdr_push : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      hdr_push[p] |-> hdr_in_ready[p]
-    );
+    a_hdr_push :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_push[p] |-> hdr_in_ready[p]);
 
-    a_hdr_with_sop : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      hdr_pop[p] |-> hdr_valid[p]
-    );
+    a_hdr_with_sop :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_pop[p] |-> hdr_valid[p]);
 
-    a_hdr_depth : assert property (
-      @(posedge clk) disable iff (!rst_n)
-      hdr_count[p] <= CPL_HDR_CNT_W'(CPL_HDRS)
-    );
+    a_hdr_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_count[p] <= CPL_HDR_CNT_W'(CPL_HDRS));
   end
 
-  a_order_depth : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    order_count <= 3'(WORDER_DEPTH)
-  );
+  a_order_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count <= 3'(WORDER_DEPTH));
 
-  a_skid_push : assert property (
-    @(posedge clk) disable iff (!rst_n)
-    skid_push |-> skid_in_ready
-  );
+  a_skid_push :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_push |-> skid_in_ready);
 
 endmodule
 
 bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
-  .clk            (clk),
-  .rst_n          (rst_n),
-  .m_axi_awvalid  (m_axi_awvalid),
-  .m_axi_awready  (m_axi_awready),
-  .m_axi_awid     (m_axi_awid),
-  .m_axi_awaddr   (m_axi_awaddr),
-  .m_axi_awlen    (m_axi_awlen),
-  .m_axi_awsize   (m_axi_awsize),
-  .m_axi_awburst  (m_axi_awburst),
-  .m_axi_wvalid   (m_axi_wvalid),
-  .m_axi_wready   (m_axi_wready),
-  .m_axi_wdata    (m_axi_wdata),
-  .m_axi_wstrb    (m_axi_wstrb),
-  .m_axi_wlast    (m_axi_wlast),
-  .m_axi_bvalid   (m_axi_bvalid),
-  .m_axi_bready   (m_axi_bready),
-  .m_axi_bid      (m_axi_bid),
-  .m_axi_arvalid  (m_axi_arvalid),
-  .m_axi_arready  (m_axi_arready),
-  .m_axi_arid     (m_axi_arid),
-  .m_axi_araddr   (m_axi_araddr),
-  .m_axi_arlen    (m_axi_arlen),
-  .m_axi_arsize   (m_axi_arsize),
-  .m_axi_arburst  (m_axi_arburst),
-  .msi_valid      (msi_valid),
-  .msi_ready      (msi_ready),
-  .msi_port       (msi_port),
-  .msi_rid        (msi_rid),
-  .msi_offset     (msi_offset),
-  .msi_data       (msi_data),
-  .intx           (intx),
-  .gate           (gate),
-  .flush          (flush),
-  .post_valid     (post_valid),
-  .post_ready     (post_ready),
-  .post_free      (post_free),
-  .retired        (retired),
-  .np_valid       (np_valid),
-  .np_stamp       (np_stamp),
-  .np_free        (np_free),
-  .cpl_valid      (cpl_valid),
-  .cpl_ready      (cpl_ready),
-  .cpl_sop        (cpl_sop),
-  .cpl_eop        (cpl_eop),
-  .cpl_hdr        (cpl_hdr),
-  .cpl_data       (cpl_data),
-  .cpl_keep       (cpl_keep),
-  .outstanding    (outstanding),
-  .wr_rd_en       (wr_rd_en),
-  .msi_rd_en      (msi_rd_en),
-  .ar_grant       (ar_grant),
-  .walk_idx       ({g_read[1].u_rdq.walk_idx, g_read[0].u_rdq.walk_idx}),
-  .cmd_count      ({g_post[1].u_post.cmd_count, g_post[0].u_post.cmd_count}),
-  .resp_take      (resp_valid),
-  .resp_in_ready  ({g_post[1].u_post.resp_in_ready, g_post[0].u_post.resp_in_ready}),
-  .resp_out_valid ({g_post[1].u_post.resp_out_valid, g_post[0].u_post.resp_out_valid}),
-  .resp_count     ({g_post[1].u_post.resp_count, g_post[0].u_post.resp_count}),
-  .resp_push      (wr_cmd_taken),
-  .order_count    (u_wr.order_count),
-  .skid_push      (u_wr.read_valid),
-  .skid_in_ready  (u_wr.skid_in_ready),
-  .beat_push      (beat_push),
-  .beat_in_ready  ({g_read[1].u_cplout.beat_in_ready, g_read[0].u_cplout.beat_in_ready}),
-  .beat_count     ({g_read[1].u_cplout.beat_count, g_read[0].u_cplout.beat_count}),
-  .hdr_push       (hdr_push),
-  .hdr_in_ready   ({g_read[1].u_cplout.hdr_in_ready, g_read[0].u_cplout.hdr_in_ready}),
-  .hdr_pop        (hdr_pop),
-  .hdr_valid      ({g_read[1].u_cplout.hdr_valid, g_read[0].u_cplout.hdr_valid}),
-  .hdr_count      ({g_read[1].u_cplout.hdr_count, g_read[0].u_cplout.hdr_count})
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awsize  (m_axi_awsize),
+    .m_axi_awburst (m_axi_awburst),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_bid     (m_axi_bid),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .msi_valid     (msi_valid),
+    .msi_ready     (msi_ready),
+    .msi_port      (msi_port),
+    .msi_rid       (msi_rid),
+    .msi_offset    (msi_offset),
+    .msi_data      (msi_data),
+    .intx          (intx),
+    .gate          (gate),
+    .flush         (flush),
+    .post_valid    (post_valid),
+    .post_ready    (post_ready),
+    .post_free     (post_free),
+    .retired       (retired),
+    .np_valid      (np_valid),
+    .np_stamp      (np_stamp),
+    .np_free       (np_free),
+    .cpl_valid     (cpl_valid),
+    .cpl_ready     (cpl_ready),
+    .cpl_sop       (cpl_sop),
+    .cpl_eop       (cpl_eop),
+    .cpl_hdr       (cpl_hdr),
+    .cpl_data      (cpl_data),
+    .cpl_keep      (cpl_keep),
+    .outstanding   (outstanding),
+    .wr_rd_en      (wr_rd_en),
+    .msi_rd_en     (msi_rd_en),
+    .ar_grant      (ar_grant),
+    .walk_idx      ({g_read[1].u_rdq.walk_idx, g_read[0].u_rdq.walk_idx}),
+    .cmd_count     ({g_post[1].u_post.cmd_count, g_post[0].u_post.cmd_count}),
+    .resp_take     (resp_valid),
+    .resp_in_ready ({g_post[1].u_post.resp_in_ready, g_post[0].u_post.resp_in_ready}),
+    .resp_out_valid({g_post[1].u_post.resp_out_valid, g_post[0].u_post.resp_out_valid}),
+    .resp_count    ({g_post[1].u_post.resp_count, g_post[0].u_post.resp_count}),
+    .resp_push     (wr_cmd_taken),
+    .order_count   (u_wr.order_count),
+    .skid_push     (u_wr.read_valid),
+    .skid_in_ready (u_wr.skid_in_ready),
+    .beat_push     (beat_push),
+    .beat_in_ready ({g_read[1].u_cplout.beat_in_ready, g_read[0].u_cplout.beat_in_ready}),
+    .beat_count    ({g_read[1].u_cplout.beat_count, g_read[0].u_cplout.beat_count}),
+    .hdr_push      (hdr_push),
+    .hdr_in_ready  ({g_read[1].u_cplout.hdr_in_ready, g_read[0].u_cplout.hdr_in_ready}),
+    .hdr_pop       (hdr_pop),
+    .hdr_valid     ({g_read[1].u_cplout.hdr_valid, g_read[0].u_cplout.hdr_valid}),
+    .hdr_count     ({g_read[1].u_cplout.hdr_count, g_read[0].u_cplout.hdr_count})
 );

@@ -7,94 +7,95 @@ module snd_host_bridge_chk
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input logic                                 clk,
-  input logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Host port
-  input logic                                 awvalid,
-  input logic                                 awready,
-  input logic [HOST_ID_W+HOST_ADDR_W+AXI_LEN_W+4:0] aw_payload,
-  input logic                                 wvalid,
-  input logic                                 wready,
-  input logic [HOST_DATA_W+HOST_STRB_W:0]     w_payload,
-  input logic                                 bvalid,
-  input logic                                 bready,
-  input logic [HOST_ID_W-1:0]                 bid,
-  input logic [1:0]                           bresp,
-  input logic                                 arvalid,
-  input logic                                 arready,
-  input logic [HOST_ID_W+HOST_ADDR_W+AXI_LEN_W+4:0] ar_payload,
-  input logic                                 rvalid,
-  input logic                                 rready,
-  input logic [HOST_ID_W-1:0]                 rid,
-  input logic [HOST_DATA_W-1:0]               rdata,
-  input logic [1:0]                           rresp,
-  input logic                                 rlast,
+    // Host port
+    input logic                                       awvalid,
+    input logic                                       awready,
+    input logic [HOST_ID_W+HOST_ADDR_W+AXI_LEN_W+4:0] aw_payload,
+    input logic                                       wvalid,
+    input logic                                       wready,
+    input logic [          HOST_DATA_W+HOST_STRB_W:0] w_payload,
+    input logic                                       bvalid,
+    input logic                                       bready,
+    input logic [                      HOST_ID_W-1:0] bid,
+    input logic [                                1:0] bresp,
+    input logic                                       arvalid,
+    input logic                                       arready,
+    input logic [HOST_ID_W+HOST_ADDR_W+AXI_LEN_W+4:0] ar_payload,
+    input logic                                       rvalid,
+    input logic                                       rready,
+    input logic [                      HOST_ID_W-1:0] rid,
+    input logic [                    HOST_DATA_W-1:0] rdata,
+    input logic [                                1:0] rresp,
+    input logic                                       rlast,
 
-  // Decode results at acceptance
-  input logic                                 ar_accept,
-  input logic [NUM_PORTS:0]                   ar_dest,
-  input logic [HOST_ID_W-1:0]                 ar_id,
-  input logic [AXI_LEN_W-1:0]                 ar_len,
-  input logic                                 aw_accept,
-  input logic [NUM_PORTS:0]                   aw_dest,
-  input logic [HOST_ID_W-1:0]                 aw_id,
-  input logic [1:0]                           r_src,
-  input logic [1:0]                           b_src,
+    // Decode results at acceptance
+    input logic                 ar_accept,
+    input logic [  NUM_PORTS:0] ar_dest,
+    input logic [HOST_ID_W-1:0] ar_id,
+    input logic [AXI_LEN_W-1:0] ar_len,
+    input logic                 aw_accept,
+    input logic [  NUM_PORTS:0] aw_dest,
+    input logic [HOST_ID_W-1:0] aw_id,
+    input logic [          1:0] r_src,
+    input logic [          1:0] b_src,
 
-  // Per-port tables
-  input logic [NUM_PORTS-1:0]                 rd_alloc_valid,
-  input logic [NUM_PORTS-1:0]                 rd_alloc_ready,
-  input logic [NUM_PORTS-1:0][OWED_W-1:0]     rd_owed,
-  input logic [NUM_PORTS-1:0][RING_LINE_W:0]  ring_used,
-  input logic [NUM_PORTS-1:0]                 wq_alloc_valid,
-  input logic [NUM_PORTS-1:0]                 wq_alloc_ready,
-  input logic [NUM_PORTS-1:0]                 cfgwr_push,
-  input logic [NUM_PORTS-1:0]                 cfgwr_room,
-  input logic [NUM_PORTS-1:0][WQ_IDX_W:0]     cfgwr_count,
+    // Per-port tables
+    input logic [NUM_PORTS-1:0]                rd_alloc_valid,
+    input logic [NUM_PORTS-1:0]                rd_alloc_ready,
+    input logic [NUM_PORTS-1:0][   OWED_W-1:0] rd_owed,
+    input logic [NUM_PORTS-1:0][RING_LINE_W:0] ring_used,
+    input logic [NUM_PORTS-1:0]                wq_alloc_valid,
+    input logic [NUM_PORTS-1:0]                wq_alloc_ready,
+    input logic [NUM_PORTS-1:0]                cfgwr_push,
+    input logic [NUM_PORTS-1:0]                cfgwr_room,
+    input logic [NUM_PORTS-1:0][   WQ_IDX_W:0] cfgwr_count,
 
-  // Local answers and W path queues
-  input logic                                 lrd_alloc_valid,
-  input logic                                 lrd_ready,
-  input logic                                 lwr_alloc_valid,
-  input logic                                 lwr_ready,
-  input logic                                 wcmd_valid,
-  input logic                                 wcmd_ready,
-  input logic [$clog2(WCMD_DEPTH):0]          wcmd_count,
-  input logic                                 desc_push,
-  input logic                                 desc_room,
-  input logic [$clog2(WDESC_DEPTH):0]         desc_count,
-  input logic                                 stage_wr_en,
-  input logic [WSTAGE_W:0]                    stage_room,
+    // Local answers and W path queues
+    input logic                         lrd_alloc_valid,
+    input logic                         lrd_ready,
+    input logic                         lwr_alloc_valid,
+    input logic                         lwr_ready,
+    input logic                         wcmd_valid,
+    input logic                         wcmd_ready,
+    input logic [ $clog2(WCMD_DEPTH):0] wcmd_count,
+    input logic                         desc_push,
+    input logic                         desc_room,
+    input logic [$clog2(WDESC_DEPTH):0] desc_count,
+    input logic                         stage_wr_en,
+    input logic [           WSTAGE_W:0] stage_room,
 
-  // Request streams to the scheduler
-  input logic [NUM_PORTS-1:0]                 np_valid,
-  input logic [NUM_PORTS-1:0]                 np_ready,
-  input logic [NUM_PORTS-1:0][TLP_HDR_W-1:0]  np_hdr,
-  input logic [NUM_PORTS-1:0]                 p_valid,
-  input logic [NUM_PORTS-1:0]                 p_ready,
-  input logic                                 p_sop,
-  input logic                                 p_eop,
-  input logic [TLP_HDR_W-1:0]                 p_hdr,
-  input logic [TLP_KEEP_W-1:0]                p_keep
+    // Request streams to the scheduler
+    input logic [ NUM_PORTS-1:0]                np_valid,
+    input logic [ NUM_PORTS-1:0]                np_ready,
+    input logic [ NUM_PORTS-1:0][TLP_HDR_W-1:0] np_hdr,
+    input logic [ NUM_PORTS-1:0]                p_valid,
+    input logic [ NUM_PORTS-1:0]                p_ready,
+    input logic                                 p_sop,
+    input logic                                 p_eop,
+    input logic [ TLP_HDR_W-1:0]                p_hdr,
+    input logic [TLP_KEEP_W-1:0]                p_keep
 );
 
-  localparam int IDS   = 1 << HOST_ID_W;
+  localparam int IDS = 1 << HOST_ID_W;
   localparam int DESTS = NUM_PORTS + 1;
 
   // ===========================================================================
   // Host port handshakes
   // ===========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n)
-    awvalid && !awready |=> awvalid && $stable(aw_payload));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wvalid && !wready |=> wvalid && $stable(w_payload));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arvalid && !arready |=> arvalid && $stable(ar_payload));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bvalid && !bready |=> bvalid && $stable({bid, bresp}));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rvalid && !rready |=> rvalid && $stable({rid, rdata, rresp, rlast}));
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      aw_payload
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(w_payload));
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      ar_payload
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable({bid, bresp}));
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      {rid, rdata, rresp, rlast}
+  ));
   assert property (@(posedge clk)
     !rst_n ##1 !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid);
 
@@ -108,27 +109,38 @@ module snd_host_bridge_chk
   assert property (@(posedge clk) disable iff (!rst_n) lwr_alloc_valid |-> lwr_ready);
   assert property (@(posedge clk) disable iff (!rst_n) wcmd_valid |-> wcmd_ready);
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_room);
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wcmd_count <= $bits(wcmd_count)'($unsigned(WCMD_DEPTH)));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    desc_count <= $bits(desc_count)'($unsigned(WDESC_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n) wcmd_count <= $bits(
+      wcmd_count
+  )'($unsigned(
+      WCMD_DEPTH
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= $bits(
+      desc_count
+  )'($unsigned(
+      WDESC_DEPTH
+  )));
   assert property (@(posedge clk) disable iff (!rst_n) stage_wr_en |-> (stage_room != '0));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stage_room <= (WSTAGE_W + 1)'($unsigned(WSTAGE_LINES)));
+  assert property (@(posedge clk) disable iff (!rst_n) stage_room <= (WSTAGE_W + 1)'($unsigned(
+      WSTAGE_LINES
+  )));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ring_used[p] <= (RING_LINE_W + 1)'($unsigned(RING_LINES)));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cfgwr_count[p] <= (WQ_IDX_W + 1)'($unsigned(WQ_DEPTH)));
+    assert property (@(posedge clk) disable iff (!rst_n) ring_used[p] <= (RING_LINE_W + 1)'($unsigned(
+        RING_LINES
+    )));
+    assert property (@(posedge clk) disable iff (!rst_n) cfgwr_count[p] <= (WQ_IDX_W + 1)'($unsigned(
+        WQ_DEPTH
+    )));
 
     // NP and P streams hold their beat until it is taken
     assert property (@(posedge clk) disable iff (!rst_n)
-      np_valid[p] && !np_ready[p] |=> np_valid[p] && $stable(np_hdr[p]));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      p_valid[p] && !p_ready[p] |=> p_valid[p] && $stable({p_sop, p_eop, p_hdr, p_keep}));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      p_valid[p] && p_ready[p] && !p_eop |=> p_valid[p]);
+      np_valid[p] && !np_ready[p] |=> np_valid[p] && $stable(
+        np_hdr[p]
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n) p_valid[p] && !p_ready[p] |=> p_valid[p] && $stable(
+        {p_sop, p_eop, p_hdr, p_keep}
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n) p_valid[p] && p_ready[p] && !p_eop |=> p_valid[p]);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(p_valid));
@@ -152,17 +164,20 @@ module snd_host_bridge_chk
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_owed
     assert property (@(posedge clk) disable iff (!rst_n)
       rd_alloc_valid[p] |-> (rd_owed[p] == '0) ||
-                            ((rd_owed[p] + OWED_W'(ar_len) + 1'b1) <= OWED_W'($unsigned(OWED_BEATS_MAX))));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_owed[p] > OWED_W'($unsigned(OWED_BEATS_MAX))) |-> (bursts_q[p] == (AXI_LEN_W + 1)'(1'b1)));
+                            ((rd_owed[p] + OWED_W'(ar_len) + 1'b1) <= OWED_W'($unsigned(
+        OWED_BEATS_MAX
+    ))));
+    assert property (@(posedge clk) disable iff (!rst_n) (rd_owed[p] > OWED_W'($unsigned(
+        OWED_BEATS_MAX
+    ))) |-> (bursts_q[p] == (AXI_LEN_W + 1)'(1'b1)));
   end
 
   // ===========================================================================
   // B order per port
   // ===========================================================================
-  logic [NUM_PORTS-1:0][HOST_ID_W-1:0] b_shadow [WQ_DEPTH];
-  logic [NUM_PORTS-1:0][WQ_IDX_W-1:0]  b_wr_q;
-  logic [NUM_PORTS-1:0][WQ_IDX_W-1:0]  b_rd_q;
+  logic [NUM_PORTS-1:0][HOST_ID_W-1:0] b_shadow[WQ_DEPTH];
+  logic [NUM_PORTS-1:0][ WQ_IDX_W-1:0] b_wr_q;
+  logic [NUM_PORTS-1:0][ WQ_IDX_W-1:0] b_rd_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -182,17 +197,18 @@ module snd_host_bridge_chk
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_border
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bvalid && (b_src == 2'($unsigned(p))) |-> (bid == b_shadow[b_rd_q[p]][p]));
+    assert property (@(posedge clk) disable iff (!rst_n) bvalid && (b_src == 2'($unsigned(
+        p
+    ))) |-> (bid == b_shadow[b_rd_q[p]][p]));
   end
 
   // ===========================================================================
   // An ID is outstanding to one destination only
   // ===========================================================================
-  logic [AXI_LEN_W:0] rd_ids  [IDS];
-  logic [DESTS-1:0]   rd_dest [IDS];
-  logic [AXI_LEN_W:0] wr_ids  [IDS];
-  logic [DESTS-1:0]   wr_dest [IDS];
+  logic [AXI_LEN_W:0] rd_ids [IDS];
+  logic [  DESTS-1:0] rd_dest[IDS];
+  logic [AXI_LEN_W:0] wr_ids [IDS];
+  logic [  DESTS-1:0] wr_dest[IDS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,10 +220,16 @@ module snd_host_bridge_chk
       end
     end else begin
       for (int i = 0; i < IDS; i++) begin
-        rd_ids[i] <= rd_ids[i] + (AXI_LEN_W + 1)'(ar_accept && (ar_id == HOST_ID_W'($unsigned(i)))) -
-                     (AXI_LEN_W + 1)'(rvalid && rready && rlast && (rid == HOST_ID_W'($unsigned(i))));
-        wr_ids[i] <= wr_ids[i] + (AXI_LEN_W + 1)'(aw_accept && (aw_id == HOST_ID_W'($unsigned(i)))) -
-                     (AXI_LEN_W + 1)'(bvalid && bready && (bid == HOST_ID_W'($unsigned(i))));
+        rd_ids[i] <= rd_ids[i] + (AXI_LEN_W + 1)'(ar_accept && (ar_id == HOST_ID_W'($unsigned(
+            i
+        )))) - (AXI_LEN_W + 1)'(rvalid && rready && rlast && (rid == HOST_ID_W'($unsigned(
+            i
+        ))));
+        wr_ids[i] <= wr_ids[i] + (AXI_LEN_W + 1)'(aw_accept && (aw_id == HOST_ID_W'($unsigned(
+            i
+        )))) - (AXI_LEN_W + 1)'(bvalid && bready && (bid == HOST_ID_W'($unsigned(
+            i
+        ))));
       end
       if (ar_accept) begin
         rd_dest[ar_id] <= ar_dest;
@@ -222,73 +244,73 @@ module snd_host_bridge_chk
     ar_accept |-> (rd_ids[ar_id] == '0) || (rd_dest[ar_id] == ar_dest));
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_accept |-> (wr_ids[aw_id] == '0) || (wr_dest[aw_id] == aw_dest));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rvalid && rready && rlast |-> (rd_ids[rid] != '0));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bvalid && bready |-> (wr_ids[bid] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready && rlast |-> (rd_ids[rid] != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> (wr_ids[bid] != '0));
 
 endmodule
 
 bind snd_host_bridge snd_host_bridge_chk u_chk (
-  .clk             (clk),
-  .rst_n           (rst_n),
-  .awvalid         (s_axi_awvalid),
-  .awready         (s_axi_awready),
-  .aw_payload      ({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}),
-  .wvalid          (s_axi_wvalid),
-  .wready          (s_axi_wready),
-  .w_payload       ({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
-  .bvalid          (s_axi_bvalid),
-  .bready          (s_axi_bready),
-  .bid             (s_axi_bid),
-  .bresp           (s_axi_bresp),
-  .arvalid         (s_axi_arvalid),
-  .arready         (s_axi_arready),
-  .ar_payload      ({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}),
-  .rvalid          (s_axi_rvalid),
-  .rready          (s_axi_rready),
-  .rid             (s_axi_rid),
-  .rdata           (s_axi_rdata),
-  .rresp           (s_axi_rresp),
-  .rlast           (s_axi_rlast),
-  .ar_accept       (ar_accept),
-  .ar_dest         (ar_dest),
-  .ar_id           (ar_id_q),
-  .ar_len          (ar_len_q),
-  .aw_accept       (aw_accept),
-  .aw_dest         (aw_dest),
-  .aw_id           (aw_id_q),
-  .r_src           (u_resp.r_src_q),
-  .b_src           (u_resp.b_src_q),
-  .rd_alloc_valid  (rd_alloc_valid),
-  .rd_alloc_ready  (rd_alloc_ready),
-  .rd_owed         (rd_owed),
-  .ring_used       ({g_port[1].u_rd.ring_alloc_q - g_port[1].u_rd.ring_free_q,
-                     g_port[0].u_rd.ring_alloc_q - g_port[0].u_rd.ring_free_q}),
-  .wq_alloc_valid  (wq_alloc_valid),
-  .wq_alloc_ready  (wq_alloc_ready),
-  .cfgwr_push      ({g_port[1].u_wq.cfgwr_valid, g_port[0].u_wq.cfgwr_valid}),
-  .cfgwr_room      (cfgwr_ready),
-  .cfgwr_count     ({g_port[1].u_wq.u_cfg_fifo.count, g_port[0].u_wq.u_cfg_fifo.count}),
-  .lrd_alloc_valid (lrd_alloc_valid),
-  .lrd_ready       (lrd_ready),
-  .lwr_alloc_valid (lwr_alloc_valid),
-  .lwr_ready       (lwr_ready),
-  .wcmd_valid      (wcmd_valid),
-  .wcmd_ready      (wcmd_ready),
-  .wcmd_count      (u_wr.u_cmd_fifo.count),
-  .desc_push       (u_wr.fdesc_valid),
-  .desc_room       (u_wr.fdesc_ready),
-  .desc_count      (u_wr.u_desc_fifo.count),
-  .stage_wr_en     (u_wr.stage_wr_en),
-  .stage_room      (u_wr.stage_room),
-  .np_valid        ({np_req[1].valid, np_req[0].valid}),
-  .np_ready        ({np_req[1].ready, np_req[0].ready}),
-  .np_hdr          ({np_req[1].hdr, np_req[0].hdr}),
-  .p_valid         (p_valid),
-  .p_ready         (p_ready),
-  .p_sop           (p_sop),
-  .p_eop           (p_eop),
-  .p_hdr           (p_hdr),
-  .p_keep          (p_keep)
+    .clk(clk),
+    .rst_n(rst_n),
+    .awvalid(s_axi_awvalid),
+    .awready(s_axi_awready),
+    .aw_payload({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}),
+    .wvalid(s_axi_wvalid),
+    .wready(s_axi_wready),
+    .w_payload({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
+    .bvalid(s_axi_bvalid),
+    .bready(s_axi_bready),
+    .bid(s_axi_bid),
+    .bresp(s_axi_bresp),
+    .arvalid(s_axi_arvalid),
+    .arready(s_axi_arready),
+    .ar_payload({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}),
+    .rvalid(s_axi_rvalid),
+    .rready(s_axi_rready),
+    .rid(s_axi_rid),
+    .rdata(s_axi_rdata),
+    .rresp(s_axi_rresp),
+    .rlast(s_axi_rlast),
+    .ar_accept(ar_accept),
+    .ar_dest(ar_dest),
+    .ar_id(ar_id_q),
+    .ar_len(ar_len_q),
+    .aw_accept(aw_accept),
+    .aw_dest(aw_dest),
+    .aw_id(aw_id_q),
+    .r_src(u_resp.r_src_q),
+    .b_src(u_resp.b_src_q),
+    .rd_alloc_valid(rd_alloc_valid),
+    .rd_alloc_ready(rd_alloc_ready),
+    .rd_owed(rd_owed),
+    .ring_used({
+      g_port[1].u_rd.ring_alloc_q - g_port[1].u_rd.ring_free_q,
+      g_port[0].u_rd.ring_alloc_q - g_port[0].u_rd.ring_free_q
+    }),
+    .wq_alloc_valid(wq_alloc_valid),
+    .wq_alloc_ready(wq_alloc_ready),
+    .cfgwr_push({g_port[1].u_wq.cfgwr_valid, g_port[0].u_wq.cfgwr_valid}),
+    .cfgwr_room(cfgwr_ready),
+    .cfgwr_count({g_port[1].u_wq.u_cfg_fifo.count, g_port[0].u_wq.u_cfg_fifo.count}),
+    .lrd_alloc_valid(lrd_alloc_valid),
+    .lrd_ready(lrd_ready),
+    .lwr_alloc_valid(lwr_alloc_valid),
+    .lwr_ready(lwr_ready),
+    .wcmd_valid(wcmd_valid),
+    .wcmd_ready(wcmd_ready),
+    .wcmd_count(u_wr.u_cmd_fifo.count),
+    .desc_push(u_wr.fdesc_valid),
+    .desc_room(u_wr.fdesc_ready),
+    .desc_count(u_wr.u_desc_fifo.count),
+    .stage_wr_en(u_wr.stage_wr_en),
+    .stage_room(u_wr.stage_room),
+    .np_valid({np_req[1].valid, np_req[0].valid}),
+    .np_ready({np_req[1].ready, np_req[0].ready}),
+    .np_hdr({np_req[1].hdr, np_req[0].hdr}),
+    .p_valid(p_valid),
+    .p_ready(p_ready),
+    .p_sop(p_sop),
+    .p_eop(p_eop),
+    .p_hdr(p_hdr),
+    .p_keep(p_keep)
 );

@@ -7,33 +7,33 @@ module snd_host_decode
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input  port_cfg_t [NUM_PORTS-1:0] port_cfg,
-  input  logic                      ecam_enable,
-  input  logic [11:0]               ecam_base,
-  input  logic [NUM_PORTS-1:0]      usable,
+    input port_cfg_t [NUM_PORTS-1:0] port_cfg,
+    input logic                      ecam_enable,
+    input logic      [         11:0] ecam_base,
+    input logic      [NUM_PORTS-1:0] usable,
 
-  input  logic [HOST_ADDR_W-1:0]    addr,
-  input  logic [AXI_LEN_W-1:0]      len,
-  input  logic [2:0]                size,
-  input  logic [1:0]                burst,
+    input logic [HOST_ADDR_W-1:0] addr,
+    input logic [  AXI_LEN_W-1:0] len,
+    input logic [            2:0] size,
+    input logic [            1:0] burst,
 
-  output dec_t                      dec
+    output dec_t dec
 );
 
   localparam int HITS = NUM_PORTS * NUM_WINDOWS;
 
-  logic [HITS-1:0]      win_hit;
+  logic [     HITS-1:0] win_hit;
   logic [NUM_PORTS-1:0] cfg_route;
   logic                 ecam_hit;
   logic                 ecam_shape_ok;
   logic                 win_any;
   logic                 win_port;
-  logic [51:0]          win_offset;
+  logic [         51:0] win_offset;
   logic                 cfg_any;
   logic                 cfg_port;
   logic                 cfg_type1;
-  logic [7:0]           bus;
-  logic [4:0]           device;
+  logic [          7:0] bus;
+  logic [          4:0] device;
 
   assign bus    = addr[27:20];
   assign device = addr[19:15];

@@ -4,23 +4,23 @@
 // =============================================================================
 
 module snd_host_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  localparam int PTR_W = $clog2(DEPTH) + 1
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
+    localparam int PTR_W = $clog2(DEPTH) + 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic             in_valid,
-  output logic             in_ready,
-  input  logic [WIDTH-1:0] in_data,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
 
-  output logic             out_valid,
-  input  logic             out_ready,
-  output logic [WIDTH-1:0] out_data
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem   [DEPTH];
   logic [PTR_W-1:0] wr_q;
   logic [PTR_W-1:0] rd_q;
   logic [PTR_W-1:0] count;

@@ -7,54 +7,54 @@ module snd_host_np
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                   cut,
-  input  logic [15:0]            req_id,
+    input logic        cut,
+    input logic [15:0] req_id,
 
-  // Sources, highest priority first
-  input  logic                   rty_valid,
-  input  np_req_t                rty_req,
-  output logic                   rty_grant,
-  input  logic                   wq_valid,
-  input  np_req_t                wq_req,
-  output logic                   wq_grant,
-  input  logic                   spl_valid,
-  input  np_req_t                spl_req,
-  output logic                   spl_grant,
+    // Sources, highest priority first
+    input  logic    rty_valid,
+    input  np_req_t rty_req,
+    output logic    rty_grant,
+    input  logic    wq_valid,
+    input  np_req_t wq_req,
+    output logic    wq_grant,
+    input  logic    spl_valid,
+    input  np_req_t spl_req,
+    output logic    spl_grant,
 
-  // Tag allocation
-  output logic                   alloc_valid,
-  input  logic                   alloc_ready,
-  input  logic [TAG_W-1:0]       alloc_tag,
-  output logic                   alloc_cfg,
-  output logic                   alloc_write,
-  output logic                   alloc_vid,
-  output logic [RT_IDX_W-1:0]    alloc_entry,
-  output logic [RING_LINE_W-1:0] alloc_line,
-  output logic [MRD_BYTES_W-1:0] alloc_bytes,
-  output logic [6:0]             alloc_lower,
+    // Tag allocation
+    output logic                   alloc_valid,
+    input  logic                   alloc_ready,
+    input  logic [      TAG_W-1:0] alloc_tag,
+    output logic                   alloc_cfg,
+    output logic                   alloc_write,
+    output logic                   alloc_vid,
+    output logic [   RT_IDX_W-1:0] alloc_entry,
+    output logic [RING_LINE_W-1:0] alloc_line,
+    output logic [MRD_BYTES_W-1:0] alloc_bytes,
+    output logic [            6:0] alloc_lower,
 
-  // NP request stream
-  output logic                   np_valid,
-  input  logic                   np_ready,
-  output logic                   np_sop,
-  output logic                   np_eop,
-  output logic [TLP_HDR_W-1:0]   np_hdr,
-  output logic [TLP_DATA_W-1:0]  np_data,
-  output logic [TLP_KEEP_W-1:0]  np_keep
+    // NP request stream
+    output logic                  np_valid,
+    input  logic                  np_ready,
+    output logic                  np_sop,
+    output logic                  np_eop,
+    output logic [ TLP_HDR_W-1:0] np_hdr,
+    output logic [TLP_DATA_W-1:0] np_data,
+    output logic [TLP_KEEP_W-1:0] np_keep
 );
 
-  np_req_t              sel;
-  logic                 load_ok;
-  logic                 fire;
-  logic                 valid_q;
-  logic [TLP_HDR_W-1:0] hdr_q;
-  logic [31:0]          data_q;
-  logic                 write_q;
-  logic [TLP_HDR_W-1:0] hdr_d;
-  logic [7:0]           tag;
+  np_req_t                 sel;
+  logic                    load_ok;
+  logic                    fire;
+  logic                    valid_q;
+  logic    [TLP_HDR_W-1:0] hdr_q;
+  logic    [         31:0] data_q;
+  logic                    write_q;
+  logic    [TLP_HDR_W-1:0] hdr_d;
+  logic    [          7:0] tag;
 
   // ===========================================================================
   // Source select
@@ -87,7 +87,7 @@ module snd_host_np
   // ===========================================================================
   // Header and output register
   // ===========================================================================
-  assign tag = {3'd0, alloc_tag};
+  assign tag         = {3'd0, alloc_tag};
 
   always_comb begin
     if (sel.kind == NP_MRD) begin

@@ -9,20 +9,20 @@ package snd_host_pkg;
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam int LOCAL_DEPTH  = 4;
-  localparam int LOCAL_IDX_W  = 2;
-  localparam int WCMD_DEPTH   = 4;
+  localparam int LOCAL_DEPTH = 4;
+  localparam int LOCAL_IDX_W = 2;
+  localparam int WCMD_DEPTH = 4;
   localparam int WSTAGE_LINES = 32;
-  localparam int WSTAGE_W     = 5;
-  localparam int WDESC_DEPTH  = 8;
-  localparam int TLP_DW_W     = 7;
-  localparam int OWED_W       = 9;
-  localparam int BURST_OFF_W  = 13;
+  localparam int WSTAGE_W = 5;
+  localparam int WDESC_DEPTH = 8;
+  localparam int TLP_DW_W = 7;
+  localparam int OWED_W = 9;
+  localparam int BURST_OFF_W = 13;
 
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [1:0] AXI_OKAY       = 2'b00;
-  localparam logic [1:0] AXI_SLVERR     = 2'b10;
-  localparam logic [1:0] AXI_DECERR     = 2'b11;
+  localparam logic [1:0] AXI_OKAY = 2'b00;
+  localparam logic [1:0] AXI_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_DECERR = 2'b11;
 
   // ===========================================================================
   // Codes
@@ -96,12 +96,12 @@ package snd_host_pkg;
 
   // Write command from AW decode to the W path
   typedef struct packed {
-    logic                 local_ans;
-    logic                 port;
-    logic                 is_cfg;
-    logic [WQ_IDX_W-1:0]  idx;
-    logic [63:0]          addr;
-    logic [2:0]           size;
+    logic                local_ans;
+    logic                port;
+    logic                is_cfg;
+    logic [WQ_IDX_W-1:0] idx;
+    logic [63:0]         addr;
+    logic [2:0]          size;
   } wcmd_t;
 
   // One quadword of a write burst, strobes merged
@@ -132,13 +132,9 @@ package snd_host_pkg;
   // ===========================================================================
   // Header builders
   // ===========================================================================
-  function automatic logic [TLP_HDR_W-1:0] mem_hdr(input logic        write,
-                                                   input logic [61:0] dw_addr,
-                                                   input logic [9:0]  len,
-                                                   input logic [15:0] req_id,
-                                                   input logic [7:0]  tag,
-                                                   input logic [3:0]  fbe,
-                                                   input logic [3:0]  lbe);
+  function automatic logic [TLP_HDR_W-1:0] mem_hdr(
+      input logic write, input logic [61:0] dw_addr, input logic [9:0] len, input logic [15:0] req_id,
+      input logic [7:0] tag, input logic [3:0] fbe, input logic [3:0] lbe);
     logic [TLP_HDR_W-1:0] hdr;
     logic                 wide;
     wide = (dw_addr[61:30] != 32'd0);
@@ -148,11 +144,11 @@ package snd_host_pkg;
     end else begin
       hdr[DW0+24+:8] = wide ? FT_MRD64 : FT_MRD32;
     end
-    hdr[DW0+:10]     = len;
-    hdr[DW1+16+:16]  = req_id;
-    hdr[DW1+8+:8]    = tag;
-    hdr[DW1+4+:4]    = lbe;
-    hdr[DW1+:4]      = fbe;
+    hdr[DW0+:10]    = len;
+    hdr[DW1+16+:16] = req_id;
+    hdr[DW1+8+:8]   = tag;
+    hdr[DW1+4+:4]   = lbe;
+    hdr[DW1+:4]     = fbe;
     if (wide) begin
       hdr[DW2+:32] = dw_addr[61:30];
       hdr[DW3+:32] = {dw_addr[29:0], 2'b00};
@@ -163,15 +159,14 @@ package snd_host_pkg;
   endfunction
 
   // ECAM address bits 27:2 give bus, device, function and register
-  function automatic logic [TLP_HDR_W-1:0] cfg_hdr(input logic        write,
-                                                   input logic        type1,
-                                                   input logic [27:2] ecam,
-                                                   input logic [15:0] req_id,
-                                                   input logic [7:0]  tag,
-                                                   input logic [3:0]  fbe);
+  function automatic logic [TLP_HDR_W-1:0] cfg_hdr(input logic write, input logic type1,
+                                                   input logic [27:2] ecam, input logic [15:0] req_id,
+                                                   input logic [7:0] tag, input logic [3:0] fbe);
     logic [TLP_HDR_W-1:0] hdr;
     hdr = '0;
-    case ({write, type1})
+    case ({
+      write, type1
+    })
       2'b00:   hdr[DW0+24+:8] = FT_CFGRD0;
       2'b01:   hdr[DW0+24+:8] = FT_CFGRD1;
       2'b10:   hdr[DW0+24+:8] = FT_CFGWR0;
@@ -186,8 +181,7 @@ package snd_host_pkg;
   endfunction
 
   // Byte lanes of one beat inside its 8-byte container
-  function automatic logic [7:0] beat_lanes(input logic [2:0] addr,
-                                            input logic [2:0] size);
+  function automatic logic [7:0] beat_lanes(input logic [2:0] addr, input logic [2:0] size);
     logic [3:0] bytes;
     logic [2:0] aligned;
     logic [3:0] stop;

@@ -7,83 +7,83 @@ module snd_host_rd
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Port state and modes
-  input  logic                   cut,
-  input  logic                   resp_ones,
-  input  mrrs_e                  mrrs,
-  input  logic [CRS_RETRY_W-1:0] crs_retry,
-  input  logic                   tick,
+    // Port state and modes
+    input logic                    cut,
+    input logic                    resp_ones,
+    input mrrs_e                   mrrs,
+    input logic  [CRS_RETRY_W-1:0] crs_retry,
+    input logic                    tick,
 
-  // Read table allocation
-  input  logic                   alloc_valid,
-  input  logic [HOST_ID_W-1:0]   alloc_id,
-  input  logic [63:0]            alloc_addr,
-  input  logic [AXI_LEN_W-1:0]   alloc_len,
-  input  logic [2:0]             alloc_size,
-  input  logic                   alloc_cfg,
-  input  logic                   alloc_type1,
-  output logic                   alloc_ready,
-  output logic [OWED_W-1:0]      owed,
+    // Read table allocation
+    input  logic                 alloc_valid,
+    input  logic [HOST_ID_W-1:0] alloc_id,
+    input  logic [         63:0] alloc_addr,
+    input  logic [AXI_LEN_W-1:0] alloc_len,
+    input  logic [          2:0] alloc_size,
+    input  logic                 alloc_cfg,
+    input  logic                 alloc_type1,
+    output logic                 alloc_ready,
+    output logic [   OWED_W-1:0] owed,
 
-  // ID lookup
-  input  logic [HOST_ID_W-1:0]   query_id,
-  output logic                   id_hit,
+    // ID lookup
+    input  logic [HOST_ID_W-1:0] query_id,
+    output logic                 id_hit,
 
-  // Requests toward the tag pool and NP queue
-  output logic                   spl_valid,
-  output np_req_t                spl_req,
-  input  logic                   spl_grant,
-  output logic                   rty_valid,
-  output np_req_t                rty_req,
-  input  logic                   rty_grant,
+    // Requests toward the tag pool and NP queue
+    output logic    spl_valid,
+    output np_req_t spl_req,
+    input  logic    spl_grant,
+    output logic    rty_valid,
+    output np_req_t rty_req,
+    input  logic    rty_grant,
 
-  // Release from the tracker
-  input  logic                   rel_valid,
-  input  rel_status_e            rel_status,
-  input  logic [RING_LINE_W-1:0] rel_line,
-  input  logic [RING_SPAN_W-1:0] rel_lines,
+    // Release from the tracker
+    input logic                          rel_valid,
+    input rel_status_e                   rel_status,
+    input logic        [RING_LINE_W-1:0] rel_line,
+    input logic        [RING_SPAN_W-1:0] rel_lines,
 
-  // Completion ring read
-  output logic                   ring_rd_en,
-  output logic [RING_LINE_W-1:0] ring_rd_line,
+    // Completion ring read
+    output logic                   ring_rd_en,
+    output logic [RING_LINE_W-1:0] ring_rd_line,
 
-  // R beats
-  output logic                   beat_valid,
-  output rbeat_t                 beat,
-  input  logic                   beat_take,
-  input  logic                   beat_done,
+    // R beats
+    output logic   beat_valid,
+    output rbeat_t beat,
+    input  logic   beat_take,
+    input  logic   beat_done,
 
-  output logic                   empty
+    output logic empty
 );
 
-  localparam int PTR_W  = RT_IDX_W + 1;
+  localparam int PTR_W = RT_IDX_W + 1;
   localparam int RPTR_W = RING_LINE_W + 1;
 
   // ===========================================================================
   // Read table
   // ===========================================================================
-  logic [HOST_ID_W-1:0]   rt_id         [RT_DEPTH];
-  logic [63:0]            rt_addr       [RT_DEPTH];
-  logic [BURST_OFF_W-1:0] rt_end        [RT_DEPTH];
-  logic [AXI_LEN_W-1:0]   rt_len        [RT_DEPTH];
-  logic [2:0]             rt_size       [RT_DEPTH];
-  logic [3:0]             rt_be         [RT_DEPTH];
-  logic [RING_LINE_W-1:0] rt_first_line [RT_DEPTH];
-  logic [7:0]             rt_lines      [RT_DEPTH];
-  logic [RT_DEPTH-1:0]    rt_cfg;
-  logic [RT_DEPTH-1:0]    rt_type1;
-  logic [RT_DEPTH-1:0]    rt_cont;
-  logic [RT_DEPTH-1:0]    rt_live;
+  logic [  HOST_ID_W-1:0] rt_id        [RT_DEPTH];
+  logic [           63:0] rt_addr      [RT_DEPTH];
+  logic [BURST_OFF_W-1:0] rt_end       [RT_DEPTH];
+  logic [  AXI_LEN_W-1:0] rt_len       [RT_DEPTH];
+  logic [            2:0] rt_size      [RT_DEPTH];
+  logic [            3:0] rt_be        [RT_DEPTH];
+  logic [RING_LINE_W-1:0] rt_first_line[RT_DEPTH];
+  logic [            7:0] rt_lines     [RT_DEPTH];
+  logic [   RT_DEPTH-1:0] rt_cfg;
+  logic [   RT_DEPTH-1:0] rt_type1;
+  logic [   RT_DEPTH-1:0] rt_cont;
+  logic [   RT_DEPTH-1:0] rt_live;
 
-  logic [PTR_W-1:0]       count;
-  logic [PTR_W-1:0]       tail_q;
-  logic [PTR_W-1:0]       issue_q;
-  logic [PTR_W-1:0]       head_q;
+  logic [      PTR_W-1:0] count;
+  logic [      PTR_W-1:0] tail_q;
+  logic [      PTR_W-1:0] issue_q;
+  logic [      PTR_W-1:0] head_q;
   logic                   alloc_fire;
-  logic [OWED_W-1:0]      owed_q;
+  logic [     OWED_W-1:0] owed_q;
 
   assign count       = tail_q - head_q;
   assign empty       = (count == '0);
@@ -94,7 +94,7 @@ module snd_host_rd
   always_comb begin
     for (int i = 0; i < RT_DEPTH; i++) begin
       logic [RT_IDX_W-1:0] offset;
-      offset       = RT_IDX_W'($unsigned(i)) - head_q[RT_IDX_W-1:0];
+      offset     = RT_IDX_W'($unsigned(i)) - head_q[RT_IDX_W-1:0];
       rt_live[i] = ({1'b0, offset} < count);
     end
   end
@@ -110,8 +110,8 @@ module snd_host_rd
 
   // Burst end offset, the address aligned to the beat size plus the beats
   logic [BURST_OFF_W-1:0] alloc_end;
-  logic [7:0]             alloc_lanes;
-  logic [3:0]             alloc_be;
+  logic [            7:0] alloc_lanes;
+  logic [            3:0] alloc_be;
 
   always_comb begin
     logic [BURST_OFF_W-1:0] step;
@@ -139,18 +139,18 @@ module snd_host_rd
   // ===========================================================================
   // MRd splitter
   // ===========================================================================
-  logic [RT_IDX_W-1:0]    ent;
+  logic [   RT_IDX_W-1:0] ent;
   logic                   spl_has;
   logic                   spl_skip;
   logic                   spl_fresh_q;
   logic [BURST_OFF_W-1:0] spl_cur_q;
   logic [BURST_OFF_W-1:0] spl_cur;
   logic [BURST_OFF_W-1:0] spl_mend;
-  logic [5:0]             spl_nlines;
+  logic [            5:0] spl_nlines;
   logic                   spl_done;
-  logic [RPTR_W-1:0]      ring_alloc_q;
-  logic [RPTR_W-1:0]      ring_free_q;
-  logic [RPTR_W-1:0]      ring_room;
+  logic [     RPTR_W-1:0] ring_alloc_q;
+  logic [     RPTR_W-1:0] ring_free_q;
+  logic [     RPTR_W-1:0] ring_room;
 
   assign ent       = issue_q[RT_IDX_W-1:0];
   assign spl_has   = (issue_q != tail_q);
@@ -161,9 +161,9 @@ module snd_host_rd
     logic [BURST_OFF_W-1:0] mask;
     logic [BURST_OFF_W-1:0] boundary;
     logic [BURST_OFF_W-1:0] last_byte;
-    logic [9:0]             dw_count;
-    logic [3:0]             first_be;
-    logic [3:0]             last_be;
+    logic [            9:0] dw_count;
+    logic [            3:0] first_be;
+    logic [            3:0] last_be;
 
     case (mrrs)
       MRRS_128: mask = BURST_OFF_W'(8'd127);
@@ -171,53 +171,52 @@ module snd_host_rd
       MRRS_512: mask = BURST_OFF_W'(9'd511);
       default:  mask = BURST_OFF_W'(9'd511);
     endcase
-    boundary   = (spl_cur | mask) + 1'b1;
-    spl_mend   = (rt_end[ent] < boundary) ? rt_end[ent] : boundary;
-    last_byte  = spl_mend - 1'b1;
-    dw_count   = 10'(last_byte[12:2] - spl_cur[12:2] + 11'd1);
-    first_be   = 4'hF << spl_cur[1:0];
-    last_be    = 4'hF >> (2'd3 - last_byte[1:0]);
-    spl_done   = rt_cfg[ent] || (spl_mend == rt_end[ent]);
-    spl_nlines = rt_cfg[ent] ? 6'd1 : 6'(last_byte[12:4] - spl_cur[12:4] + 9'd1);
+    boundary      = (spl_cur | mask) + 1'b1;
+    spl_mend      = (rt_end[ent] < boundary) ? rt_end[ent] : boundary;
+    last_byte     = spl_mend - 1'b1;
+    dw_count      = 10'(last_byte[12:2] - spl_cur[12:2] + 11'd1);
+    first_be      = 4'hF << spl_cur[1:0];
+    last_be       = 4'hF >> (2'd3 - last_byte[1:0]);
+    spl_done      = rt_cfg[ent] || (spl_mend == rt_end[ent]);
+    spl_nlines    = rt_cfg[ent] ? 6'd1 : 6'(last_byte[12:4] - spl_cur[12:4] + 9'd1);
 
     spl_req       = '0;
     spl_req.entry = ent;
     spl_req.line  = ring_alloc_q[RING_LINE_W-1:0];
     if (rt_cfg[ent]) begin
-      spl_req.kind  = NP_CFGRD;
-      spl_req.type1 = rt_type1[ent];
+      spl_req.kind    = NP_CFGRD;
+      spl_req.type1   = rt_type1[ent];
       spl_req.dw_addr = rt_addr[ent][63:2];
-      spl_req.len   = 10'd1;
-      spl_req.fbe   = rt_be[ent];
-      spl_req.bytes = MRD_BYTES_W'(4);
-      spl_req.vid   = (rt_addr[ent][11:2] == 10'd0) && (rt_be[ent][1:0] == 2'b11);
+      spl_req.len     = 10'd1;
+      spl_req.fbe     = rt_be[ent];
+      spl_req.bytes   = MRD_BYTES_W'(4);
+      spl_req.vid     = (rt_addr[ent][11:2] == 10'd0) && (rt_be[ent][1:0] == 2'b11);
     end else begin
-      spl_req.kind  = NP_MRD;
+      spl_req.kind    = NP_MRD;
       spl_req.dw_addr = {rt_addr[ent][63:12], spl_cur[11:2]};
-      spl_req.len   = dw_count;
-      spl_req.fbe   = (dw_count == 10'd1) ? (first_be & last_be) : first_be;
-      spl_req.lbe   = (dw_count == 10'd1) ? 4'd0 : last_be;
-      spl_req.bytes = MRD_BYTES_W'(spl_mend - spl_cur);
-      spl_req.lower = spl_cur[6:0];
+      spl_req.len     = dw_count;
+      spl_req.fbe     = (dw_count == 10'd1) ? (first_be & last_be) : first_be;
+      spl_req.lbe     = (dw_count == 10'd1) ? 4'd0 : last_be;
+      spl_req.bytes   = MRD_BYTES_W'(spl_mend - spl_cur);
+      spl_req.lower   = spl_cur[6:0];
     end
   end
 
   // Entries answered by containment need no request
   assign spl_skip  = spl_has && (cut || rt_cont[ent]);
-  assign spl_valid = spl_has && !cut && !rt_cont[ent] &&
-                     (RPTR_W'(spl_nlines) <= ring_room);
+  assign spl_valid = spl_has && !cut && !rt_cont[ent] && (RPTR_W'(spl_nlines) <= ring_room);
 
   // ===========================================================================
   // R engine
   // ===========================================================================
-  logic [RT_IDX_W-1:0]    h;
+  logic [   RT_IDX_W-1:0] h;
   logic                   r_has;
   logic                   r_fresh_q;
-  logic [11:0]            r_addr_q;
-  logic [7:0]             r_off_q;
-  logic [AXI_LEN_W-1:0]   r_beat_q;
-  logic [11:0]            r_addr;
-  logic [7:0]             r_off;
+  logic [           11:0] r_addr_q;
+  logic [            7:0] r_off_q;
+  logic [  AXI_LEN_W-1:0] r_beat_q;
+  logic [           11:0] r_addr;
+  logic [            7:0] r_off;
   logic [RING_LINE_W-1:0] r_line;
   logic                   r_alloc_ok;
   logic                   r_cont;
@@ -229,8 +228,8 @@ module snd_host_rd
   logic                   r_free;
   logic                   r_retire;
 
-  logic [RING_LINES-1:0]  line_valid_q;
-  cst_e                   line_st [RING_LINES];
+  logic [ RING_LINES-1:0] line_valid_q;
+  cst_e                   line_st       [RING_LINES];
 
   function automatic cst_e rel_cst(input rel_status_e status);
     case (status)
@@ -253,10 +252,9 @@ module snd_host_rd
   assign r_cont     = cut || rt_cont[h];
 
   // Release bypass, so a line released this cycle can be read at once
-  assign r_rel_hit = rel_valid && !cut &&
-                     ((r_line - rel_line) < RING_LINE_W'(rel_lines));
-  assign r_seen    = r_alloc_ok && (line_valid_q[r_line] || r_rel_hit);
-  assign r_st      = line_valid_q[r_line] ? line_st[r_line] : rel_cst(rel_status);
+  assign r_rel_hit  = rel_valid && !cut && ((r_line - rel_line) < RING_LINE_W'(rel_lines));
+  assign r_seen     = r_alloc_ok && (line_valid_q[r_line] || r_rel_hit);
+  assign r_st       = line_valid_q[r_line] ? line_st[r_line] : rel_cst(rel_status);
 
   always_comb begin
     beat             = '0;
@@ -310,16 +308,16 @@ module snd_host_rd
   assign rty_valid = crs_due_q && !cut;
 
   always_comb begin
-    rty_req       = '0;
-    rty_req.kind  = NP_CFGRD;
-    rty_req.type1 = rt_type1[h];
+    rty_req         = '0;
+    rty_req.kind    = NP_CFGRD;
+    rty_req.type1   = rt_type1[h];
     rty_req.dw_addr = rt_addr[h][63:2];
-    rty_req.len   = 10'd1;
-    rty_req.fbe   = rt_be[h];
-    rty_req.entry = h;
-    rty_req.line  = rt_first_line[h];
-    rty_req.bytes = MRD_BYTES_W'(4);
-    rty_req.vid   = (rt_addr[h][11:2] == 10'd0) && (rt_be[h][1:0] == 2'b11);
+    rty_req.len     = 10'd1;
+    rty_req.fbe     = rt_be[h];
+    rty_req.entry   = h;
+    rty_req.line    = rt_first_line[h];
+    rty_req.bytes   = MRD_BYTES_W'(4);
+    rty_req.vid     = (rt_addr[h][11:2] == 10'd0) && (rt_be[h][1:0] == 2'b11);
   end
 
   always_ff @(posedge clk) begin
@@ -349,8 +347,7 @@ module snd_host_rd
 
   always_comb begin
     for (int i = 0; i < RING_LINES; i++) begin
-      line_set[i] = rel_valid && !cut &&
-                    ((RING_LINE_W'($unsigned(i)) - rel_line) < RING_LINE_W'(rel_lines));
+      line_set[i] = rel_valid && !cut && ((RING_LINE_W'($unsigned(i)) - rel_line) < RING_LINE_W'(rel_lines));
     end
     line_clear = '0;
     if (r_free || (crs_seen && crs_again)) begin
@@ -411,10 +408,10 @@ module snd_host_rd
     end else begin
       // Allocation
       if (alloc_fire) begin
-        tail_q                               <= tail_q + 1'b1;
-        rt_cfg[tail_q[RT_IDX_W-1:0]]         <= alloc_cfg;
-        rt_type1[tail_q[RT_IDX_W-1:0]]       <= alloc_type1;
-        rt_lines[tail_q[RT_IDX_W-1:0]]       <= '0;
+        tail_q                         <= tail_q + 1'b1;
+        rt_cfg[tail_q[RT_IDX_W-1:0]]   <= alloc_cfg;
+        rt_type1[tail_q[RT_IDX_W-1:0]] <= alloc_type1;
+        rt_lines[tail_q[RT_IDX_W-1:0]] <= '0;
       end
 
       // Sticky contained mark, new entries start clear
@@ -428,7 +425,7 @@ module snd_host_rd
 
       // Splitter progress
       if (spl_grant) begin
-        ring_alloc_q <= ring_alloc_q + RPTR_W'(spl_nlines);
+        ring_alloc_q  <= ring_alloc_q + RPTR_W'(spl_nlines);
         rt_lines[ent] <= rt_lines[ent] + 8'(spl_nlines);
         if (spl_fresh_q) begin
           rt_first_line[ent] <= ring_alloc_q[RING_LINE_W-1:0];

@@ -7,80 +7,80 @@ module snd_host_resp
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [NUM_PORTS-1:0]                 flushing,
+    input logic [NUM_PORTS-1:0] flushing,
 
-  // Local read answers
-  input  logic                                 lrd_alloc_valid,
-  input  logic [HOST_ID_W-1:0]                 lrd_alloc_id,
-  input  logic [AXI_LEN_W-1:0]                 lrd_alloc_len,
-  input  rkind_e                               lrd_alloc_kind,
-  output logic                                 lrd_ready,
+    // Local read answers
+    input  logic                   lrd_alloc_valid,
+    input  logic   [HOST_ID_W-1:0] lrd_alloc_id,
+    input  logic   [AXI_LEN_W-1:0] lrd_alloc_len,
+    input  rkind_e                 lrd_alloc_kind,
+    output logic                   lrd_ready,
 
-  // Local write answers
-  input  logic                                 lwr_alloc_valid,
-  input  logic [HOST_ID_W-1:0]                 lwr_alloc_id,
-  input  logic [1:0]                           lwr_alloc_resp,
-  output logic                                 lwr_ready,
-  input  logic                                 lwr_wdone,
+    // Local write answers
+    input  logic                 lwr_alloc_valid,
+    input  logic [HOST_ID_W-1:0] lwr_alloc_id,
+    input  logic [          1:0] lwr_alloc_resp,
+    output logic                 lwr_ready,
+    input  logic                 lwr_wdone,
 
-  // ID lookups, bit NUM_PORTS is the local destination
-  input  logic [HOST_ID_W-1:0]                 ar_query_id,
-  output logic [NUM_PORTS:0]                   ar_busy,
-  input  logic [HOST_ID_W-1:0]                 aw_query_id,
-  output logic [NUM_PORTS:0]                   aw_busy,
+    // ID lookups, bit NUM_PORTS is the local destination
+    input  logic [HOST_ID_W-1:0] ar_query_id,
+    output logic [  NUM_PORTS:0] ar_busy,
+    input  logic [HOST_ID_W-1:0] aw_query_id,
+    output logic [  NUM_PORTS:0] aw_busy,
 
-  // Port R beats
-  input  logic [NUM_PORTS-1:0]                 beat_valid,
-  input  rbeat_t [NUM_PORTS-1:0]               beat,
-  output logic [NUM_PORTS-1:0]                 beat_take,
-  output logic [NUM_PORTS-1:0]                 beat_done,
-  input  logic [NUM_PORTS-1:0][TLP_DATA_W-1:0] ring_data,
+    // Port R beats
+    input  logic   [NUM_PORTS-1:0]                 beat_valid,
+    input  rbeat_t [NUM_PORTS-1:0]                 beat,
+    output logic   [NUM_PORTS-1:0]                 beat_take,
+    output logic   [NUM_PORTS-1:0]                 beat_done,
+    input  logic   [NUM_PORTS-1:0][TLP_DATA_W-1:0] ring_data,
 
-  // Port B heads
-  input  logic [NUM_PORTS-1:0]                 b_head_valid,
-  input  logic [NUM_PORTS-1:0][HOST_ID_W-1:0]  b_head_id,
-  input  logic [NUM_PORTS-1:0][1:0]            b_head_resp,
-  output logic [NUM_PORTS-1:0]                 b_take,
+    // Port B heads
+    input  logic [NUM_PORTS-1:0]                b_head_valid,
+    input  logic [NUM_PORTS-1:0][HOST_ID_W-1:0] b_head_id,
+    input  logic [NUM_PORTS-1:0][          1:0] b_head_resp,
+    output logic [NUM_PORTS-1:0]                b_take,
 
-  // Host read data
-  output logic                                 s_axi_rvalid,
-  input  logic                                 s_axi_rready,
-  output logic [HOST_ID_W-1:0]                 s_axi_rid,
-  output logic [HOST_DATA_W-1:0]               s_axi_rdata,
-  output logic [1:0]                           s_axi_rresp,
-  output logic                                 s_axi_rlast,
+    // Host read data
+    output logic                   s_axi_rvalid,
+    input  logic                   s_axi_rready,
+    output logic [  HOST_ID_W-1:0] s_axi_rid,
+    output logic [HOST_DATA_W-1:0] s_axi_rdata,
+    output logic [            1:0] s_axi_rresp,
+    output logic                   s_axi_rlast,
 
-  // Host write response
-  output logic                                 s_axi_bvalid,
-  input  logic                                 s_axi_bready,
-  output logic [HOST_ID_W-1:0]                 s_axi_bid,
-  output logic [1:0]                           s_axi_bresp,
+    // Host write response
+    output logic                 s_axi_bvalid,
+    input  logic                 s_axi_bready,
+    output logic [HOST_ID_W-1:0] s_axi_bid,
+    output logic [          1:0] s_axi_bresp,
 
-  output logic [NUM_PORTS-1:0]                 port_busy
+    output logic [NUM_PORTS-1:0] port_busy
 );
 
-  localparam int SRC      = NUM_PORTS + 1;
-  localparam int SRC_W    = 2;
-  localparam int LOCAL    = NUM_PORTS;
-  localparam int LPTR_W   = LOCAL_IDX_W + 1;
+  localparam int SRC = NUM_PORTS + 1;
+  localparam int SRC_W = 2;
+  localparam int LOCAL = NUM_PORTS;
+  localparam int LPTR_W = LOCAL_IDX_W + 1;
 
   // ===========================================================================
   // Local read answers
   // ===========================================================================
-  logic [HOST_ID_W-1:0] lrd_id   [LOCAL_DEPTH];
-  logic [AXI_LEN_W-1:0] lrd_len  [LOCAL_DEPTH];
-  rkind_e               lrd_kind [LOCAL_DEPTH];
-  logic [LPTR_W-1:0]    lrd_tail_q;
-  logic [LPTR_W-1:0]    lrd_head_q;
-  logic [LPTR_W-1:0]    lrd_count;
-  logic [AXI_LEN_W-1:0] lrd_beat_q;
-  logic [LOCAL_IDX_W-1:0] lrd_h;
-  logic                 lrd_fire;
-  rbeat_t               lrd_beat;
-  logic                 lrd_take;
+  logic   [  HOST_ID_W-1:0] lrd_id     [LOCAL_DEPTH];
+  logic   [  AXI_LEN_W-1:0] lrd_len    [LOCAL_DEPTH];
+  rkind_e                   lrd_kind   [LOCAL_DEPTH];
+  logic   [     LPTR_W-1:0] lrd_tail_q;
+  logic   [     LPTR_W-1:0] lrd_head_q;
+  logic   [     LPTR_W-1:0] lrd_count;
+  logic   [  AXI_LEN_W-1:0] lrd_beat_q;
+  logic   [LOCAL_IDX_W-1:0] lrd_h;
+  logic                     lrd_fire;
+  rbeat_t                   lrd_beat;
+  logic                     lrd_take;
 
   assign lrd_count = lrd_tail_q - lrd_head_q;
   assign lrd_ready = (lrd_count != LPTR_W'($unsigned(LOCAL_DEPTH)));
@@ -126,12 +126,12 @@ module snd_host_resp
   // ===========================================================================
   // Local write answers, B only after the burst's W data is taken
   // ===========================================================================
-  logic [HOST_ID_W-1:0] lwr_id   [LOCAL_DEPTH];
-  logic [1:0]           lwr_resp [LOCAL_DEPTH];
-  logic [LPTR_W-1:0]    lwr_tail_q;
-  logic [LPTR_W-1:0]    lwr_wptr_q;
-  logic [LPTR_W-1:0]    lwr_head_q;
-  logic [LPTR_W-1:0]    lwr_count;
+  logic [HOST_ID_W-1:0] lwr_id      [LOCAL_DEPTH];
+  logic [          1:0] lwr_resp    [LOCAL_DEPTH];
+  logic [   LPTR_W-1:0] lwr_tail_q;
+  logic [   LPTR_W-1:0] lwr_wptr_q;
+  logic [   LPTR_W-1:0] lwr_head_q;
+  logic [   LPTR_W-1:0] lwr_count;
   logic                 lwr_fire;
   logic                 lwr_b_valid;
   logic                 lwr_take;
@@ -171,21 +171,21 @@ module snd_host_resp
   // ===========================================================================
   // Two sides alternate, port 0 and port 1. Local answers ride on the side of
   // a port that is not being flushed, so a flushed port keeps half the beats.
-  logic [SRC-1:0]       req;
-  rbeat_t [SRC-1:0]     offer;
-  logic                 r_load;
-  logic [SRC-1:0]       grant;
-  logic [SRC_W-1:0]     grant_src;
-  logic                 grant_any;
-  logic                 local_side;
-  logic                 last_side_q;
-  logic                 local_toggle_q;
-  logic [NUM_PORTS-1:0] local_last_q;
-  logic                 hold_q;
-  logic [SRC_W-1:0]     hold_src_q;
-  logic                 fresh_turn;
+  logic   [      SRC-1:0] req;
+  rbeat_t [      SRC-1:0] offer;
+  logic                   r_load;
+  logic   [      SRC-1:0] grant;
+  logic   [    SRC_W-1:0] grant_src;
+  logic                   grant_any;
+  logic                   local_side;
+  logic                   last_side_q;
+  logic                   local_toggle_q;
+  logic   [NUM_PORTS-1:0] local_last_q;
+  logic                   hold_q;
+  logic   [    SRC_W-1:0] hold_src_q;
+  logic                   fresh_turn;
 
-  assign req   = {lrd_count != '0, beat_valid};
+  assign req = {lrd_count != '0, beat_valid};
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       offer[p] = beat[p];
@@ -262,14 +262,16 @@ module snd_host_resp
       // A short burst keeps the channel, a flushed port takes two beats
       hold_q <= !offer[grant_src].last &&
                 (offer[grant_src].short_burst ||
-                 (fresh_turn && (grant_src != SRC_W'($unsigned(LOCAL))) && flushing[grant_src[0]]));
+                 (fresh_turn && (grant_src != SRC_W'($unsigned(
+          LOCAL
+      ))) && flushing[grant_src[0]]));
       if (fresh_turn) begin
         if (grant[LOCAL]) begin
-          last_side_q               <= local_side;
-          local_toggle_q            <= !local_toggle_q;
-          local_last_q[local_side]  <= 1'b1;
+          last_side_q              <= local_side;
+          local_toggle_q           <= !local_toggle_q;
+          local_last_q[local_side] <= 1'b1;
         end else begin
-          last_side_q               <= grant_src[0];
+          last_side_q                <= grant_src[0];
           local_last_q[grant_src[0]] <= 1'b0;
         end
       end
@@ -279,22 +281,21 @@ module snd_host_resp
   // ===========================================================================
   // R output register
   // ===========================================================================
-  logic [HOST_ID_W-1:0]   r_id_q;
-  logic                   r_last_q;
-  logic [SRC_W-1:0]       r_src_q;
-  rkind_e                 r_kind_q;
-  logic                   r_half_q;
-  logic                   r_cfg_q;
-  logic                   r_fresh_q;
-  logic                   r_valid_q;
-  logic [HOST_DATA_W-1:0] r_hold_q;
-  logic [TLP_DATA_W-1:0]  r_ring;
-  logic [HOST_DATA_W-1:0] r_ring_beat;
+  logic   [  HOST_ID_W-1:0] r_id_q;
+  logic                     r_last_q;
+  logic   [      SRC_W-1:0] r_src_q;
+  rkind_e                   r_kind_q;
+  logic                     r_half_q;
+  logic                     r_cfg_q;
+  logic                     r_fresh_q;
+  logic                     r_valid_q;
+  logic   [HOST_DATA_W-1:0] r_hold_q;
+  logic   [ TLP_DATA_W-1:0] r_ring;
+  logic   [HOST_DATA_W-1:0] r_ring_beat;
 
   // Ring data arrives in the first cycle of the beat and is kept after it
   assign r_ring      = ring_data[r_src_q[0]];
-  assign r_ring_beat = r_cfg_q  ? {2{r_ring[31:0]}} :
-                       r_half_q ? r_ring[127:64] : r_ring[63:0];
+  assign r_ring_beat = r_cfg_q ? {2{r_ring[31:0]}} : r_half_q ? r_ring[127:64] : r_ring[63:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -358,27 +359,27 @@ module snd_host_resp
   // ===========================================================================
   // B arbitration and output register
   // ===========================================================================
-  logic [SRC-1:0]       b_req;
-  logic [SRC-1:0]       b_grant;
+  logic [      SRC-1:0] b_req;
+  logic [      SRC-1:0] b_grant;
   logic                 b_load;
   logic                 b_any;
   logic                 b_valid_q;
   logic [HOST_ID_W-1:0] b_id_q;
-  logic [1:0]           b_resp_q;
-  logic [SRC_W-1:0]     b_src_q;
+  logic [          1:0] b_resp_q;
+  logic [    SRC_W-1:0] b_src_q;
 
   assign b_req  = {lwr_b_valid, b_head_valid};
   assign b_load = !b_valid_q || s_axi_bready;
   assign b_any  = b_load && (b_req != '0);
 
   snd_rr_arb #(
-    .N (SRC)
+      .N(SRC)
   ) u_b_arb (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req     (b_req),
-    .advance (b_load),
-    .grant   (b_grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (b_req),
+      .advance(b_load),
+      .grant  (b_grant)
   );
 
   assign b_take   = b_any ? b_grant[NUM_PORTS-1:0] : '0;
@@ -410,7 +411,8 @@ module snd_host_resp
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_busy[p] = (r_valid_q && (r_src_q == SRC_W'($unsigned(p)))) || (b_valid_q && (b_src_q == SRC_W'($unsigned(p))));
+      port_busy[p] = (r_valid_q && (r_src_q == SRC_W'($unsigned(p)))) ||
+          (b_valid_q && (b_src_q == SRC_W'($unsigned(p))));
     end
   end
 

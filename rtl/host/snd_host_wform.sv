@@ -7,47 +7,47 @@ module snd_host_wform
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  mps_e [NUM_PORTS-1:0]   mps,
+    input mps_e [NUM_PORTS-1:0] mps,
 
-  // Quadwords of the write bursts in address order
-  input  logic                   qw_valid,
-  input  wqw_t                   qw,
-  output logic                   qw_take,
+    // Quadwords of the write bursts in address order
+    input  logic qw_valid,
+    input  wqw_t qw,
+    output logic qw_take,
 
-  // Staging write port and space
-  output logic                   stage_wr_en,
-  output logic [WSTAGE_W-1:0]    stage_wr_line,
-  output logic [TLP_DATA_W-1:0]  stage_wr_data,
-  output logic [WSTAGE_W:0]      stage_wptr,
-  input  logic [WSTAGE_W:0]      stage_room,
+    // Staging write port and space
+    output logic                  stage_wr_en,
+    output logic [  WSTAGE_W-1:0] stage_wr_line,
+    output logic [TLP_DATA_W-1:0] stage_wr_data,
+    output logic [    WSTAGE_W:0] stage_wptr,
+    input  logic [    WSTAGE_W:0] stage_room,
 
-  // Descriptors
-  output logic                   desc_valid,
-  output wdesc_t                 desc,
-  input  logic                   desc_ready,
+    // Descriptors
+    output logic   desc_valid,
+    output wdesc_t desc,
+    input  logic   desc_ready,
 
-  // Burst fully taken from W
-  output logic                   wdone_valid,
-  output logic                   wdone_port,
-  output logic [WQ_IDX_W-1:0]    wdone_idx
+    // Burst fully taken from W
+    output logic                wdone_valid,
+    output logic                wdone_port,
+    output logic [WQ_IDX_W-1:0] wdone_idx
 );
 
   // ===========================================================================
   // Forming state and one step per DW
   // ===========================================================================
   typedef struct packed {
-    logic                 open;
-    logic                 gap;
-    logic                 s_even;
-    logic [3:0]           be_first;
-    logic [3:0]           be_last;
-    logic [TLP_DW_W-1:0]  len;
-    logic [61:0]          dw_addr;
-    logic [WSTAGE_W-1:0]  first_line;
-    logic [WSTAGE_W:0]    wptr;
+    logic                  open;
+    logic                  gap;
+    logic                  s_even;
+    logic [3:0]            be_first;
+    logic [3:0]            be_last;
+    logic [TLP_DW_W-1:0]   len;
+    logic [61:0]           dw_addr;
+    logic [WSTAGE_W-1:0]   first_line;
+    logic [WSTAGE_W:0]     wptr;
     logic [TLP_DATA_W-1:0] acc;
   } form_t;
 
@@ -60,13 +60,9 @@ module snd_host_wform
     wdesc_t                desc;
   } step_t;
 
-  function automatic wdesc_t close_desc(input logic [WSTAGE_W-1:0] first_line,
-                                        input logic [TLP_DW_W-1:0] len,
-                                        input logic [3:0]          be_first,
-                                        input logic [3:0]          be_last,
-                                        input logic [61:0]         dw_addr,
-                                        input logic                last,
-                                        input logic                port,
+  function automatic wdesc_t close_desc(input logic [WSTAGE_W-1:0] first_line, input logic [TLP_DW_W-1:0] len,
+                                        input logic [3:0] be_first, input logic [3:0] be_last,
+                                        input logic [61:0] dw_addr, input logic last, input logic port,
                                         input logic [WQ_IDX_W-1:0] idx);
     wdesc_t d;
     d         = '0;
@@ -84,21 +80,17 @@ module snd_host_wform
   endfunction
 
   // One DW in address order, extend the open TLP or close it and start anew
-  function automatic step_t step_dw(input form_t               st,
-                                    input logic [3:0]          be,
-                                    input logic [31:0]         data,
-                                    input logic [61:0]         dw_addr,
-                                    input logic                wide_block,
-                                    input logic                port,
+  function automatic step_t step_dw(input form_t st, input logic [3:0] be, input logic [31:0] data,
+                                    input logic [61:0] dw_addr, input logic wide_block, input logic port,
                                     input logic [WQ_IDX_W-1:0] idx);
-    step_t               r;
-    logic                boundary;
-    logic                high_first;
-    logic                low_last;
-    logic                single;
-    logic                extend;
-    logic [1:0]          lane;
-    logic [WSTAGE_W:0]   wptr;
+    step_t              r;
+    logic               boundary;
+    logic               high_first;
+    logic               low_last;
+    logic               single;
+    logic               extend;
+    logic  [       1:0] lane;
+    logic  [WSTAGE_W:0] wptr;
     r    = '0;
     r.st = st;
     if (be == 4'd0) begin
@@ -108,20 +100,20 @@ module snd_host_wform
       return r;
     end
 
-    boundary   = wide_block ? (dw_addr[5:0] == 6'd0) : (dw_addr[4:0] == 5'd0);
+    boundary = wide_block ? (dw_addr[5:0] == 6'd0) : (dw_addr[4:0] == 5'd0);
     high_first = (st.be_first == 4'b1111) || (st.be_first == 4'b1110) ||
                  (st.be_first == 4'b1100) || (st.be_first == 4'b1000);
-    low_last   = (be == 4'b1111) || (be == 4'b0111) || (be == 4'b0011) || (be == 4'b0001);
-    single     = (st.len == TLP_DW_W'(1'b1));
+    low_last = (be == 4'b1111) || (be == 4'b0111) || (be == 4'b0011) || (be == 4'b0001);
+    single = (st.len == TLP_DW_W'(1'b1));
     extend     = st.open && !st.gap && !boundary &&
                  (single || (st.be_last == 4'b1111)) &&
                  ((single && st.s_even) || (high_first && low_last));
 
     if (extend) begin
-      lane             = st.len[1:0];
+      lane                       = st.len[1:0];
       r.st.acc[{lane, 5'd0}+:32] = data;
-      r.st.len         = st.len + 1'b1;
-      r.st.be_last     = be;
+      r.st.len                   = st.len + 1'b1;
+      r.st.be_last               = be;
       if (lane == 2'd3) begin
         r.wr      = 1'b1;
         r.wr_line = st.wptr[WSTAGE_W-1:0];
@@ -132,8 +124,7 @@ module snd_host_wform
       wptr = st.wptr;
       if (st.open) begin
         r.push = 1'b1;
-        r.desc = close_desc(st.first_line, st.len, st.be_first, st.be_last, st.dw_addr, 1'b0,
-                            port, idx);
+        r.desc = close_desc(st.first_line, st.len, st.be_first, st.be_last, st.dw_addr, 1'b0, port, idx);
         if (st.len[1:0] != 2'd0) begin
           r.wr      = 1'b1;
           r.wr_line = st.wptr[WSTAGE_W-1:0];
@@ -157,9 +148,7 @@ module snd_host_wform
   endfunction
 
   // End of the burst closes the open TLP, or marks a burst with no TLP
-  function automatic step_t step_end(input form_t               st,
-                                     input logic                port,
-                                     input logic [WQ_IDX_W-1:0] idx);
+  function automatic step_t step_end(input form_t st, input logic port, input logic [WQ_IDX_W-1:0] idx);
     step_t r;
     r         = '0;
     r.st      = st;
@@ -167,8 +156,7 @@ module snd_host_wform
     r.st.open = 1'b0;
     r.st.gap  = 1'b0;
     if (st.open) begin
-      r.desc = close_desc(st.first_line, st.len, st.be_first, st.be_last, st.dw_addr, 1'b1,
-                          port, idx);
+      r.desc = close_desc(st.first_line, st.len, st.be_first, st.be_last, st.dw_addr, 1'b1, port, idx);
       if (st.len[1:0] != 2'd0) begin
         r.wr      = 1'b1;
         r.wr_line = st.wptr[WSTAGE_W-1:0];
@@ -217,21 +205,19 @@ module snd_host_wform
     form_t after_hi;
     logic  wr_used;
     logic  push_used;
-    ev_lo    = step_dw(st_q, qw.be[3:0], qw.data[31:0], {qw.qw_addr, 1'b0}, mps_256, qw.port,
-                       qw.idx);
+    ev_lo = step_dw(st_q, qw.be[3:0], qw.data[31:0], {qw.qw_addr, 1'b0}, mps_256, qw.port, qw.idx);
     after_lo = lo_pend ? ev_lo.st : st_q;
-    ev_hi    = step_dw(after_lo, qw.be[7:4], qw.data[63:32], {qw.qw_addr, 1'b1}, mps_256,
-                       qw.port, qw.idx);
+    ev_hi = step_dw(after_lo, qw.be[7:4], qw.data[63:32], {qw.qw_addr, 1'b1}, mps_256, qw.port, qw.idx);
     after_hi = hi_pend ? ev_hi.st : after_lo;
-    ev_end   = step_end(after_hi, qw.port, qw.idx);
+    ev_end = step_end(after_hi, qw.port, qw.idx);
 
-    lo_go     = lo_pend && (!ev_lo.wr || room_ok) && (!ev_lo.push || desc_ready);
-    wr_used   = lo_go && ev_lo.wr;
+    lo_go = lo_pend && (!ev_lo.wr || room_ok) && (!ev_lo.push || desc_ready);
+    wr_used = lo_go && ev_lo.wr;
     push_used = lo_go && ev_lo.push;
     hi_go     = hi_pend && (!lo_pend || lo_go) &&
                 (!ev_hi.wr || (room_ok && !wr_used)) &&
                 (!ev_hi.push || (desc_ready && !push_used));
-    wr_used   = wr_used || (hi_go && ev_hi.wr);
+    wr_used = wr_used || (hi_go && ev_hi.wr);
     push_used = push_used || (hi_go && ev_hi.push);
     end_go    = end_pend && (!hi_pend || hi_go) &&
                 (!ev_end.wr || (room_ok && !wr_used)) &&
@@ -255,8 +241,7 @@ module snd_host_wform
   end
 
   assign cfg_go    = qw_valid && qw.is_cfg && desc_ready;
-  assign item_done = cfg_go || ((!hi_pend || hi_go) && (!end_pend || end_go) && qw_valid &&
-                                !qw.is_cfg);
+  assign item_done = cfg_go || ((!hi_pend || hi_go) && (!end_pend || end_go) && qw_valid && !qw.is_cfg);
   assign qw_take   = item_done;
 
   // ===========================================================================

@@ -7,58 +7,58 @@ module snd_host_wq
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input  logic                   clk,
-  input  logic                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Port state and modes
-  input  logic                   cut,
-  input  logic                   resp_ones,
-  input  logic [CRS_RETRY_W-1:0] crs_retry,
-  input  logic                   tick,
+    // Port state and modes
+    input logic                   cut,
+    input logic                   resp_ones,
+    input logic [CRS_RETRY_W-1:0] crs_retry,
+    input logic                   tick,
 
-  // Allocation at AW decode
-  input  logic                   alloc_valid,
-  input  logic [HOST_ID_W-1:0]   alloc_id,
-  input  logic                   alloc_cfg,
-  input  logic                   alloc_type1,
-  input  logic [27:2]            alloc_ecam,
-  output logic                   alloc_ready,
-  output logic [WQ_IDX_W-1:0]    alloc_idx,
+    // Allocation at AW decode
+    input  logic                 alloc_valid,
+    input  logic [HOST_ID_W-1:0] alloc_id,
+    input  logic                 alloc_cfg,
+    input  logic                 alloc_type1,
+    input  logic [         27:2] alloc_ecam,
+    output logic                 alloc_ready,
+    output logic [ WQ_IDX_W-1:0] alloc_idx,
 
-  // ID lookup
-  input  logic [HOST_ID_W-1:0]   query_id,
-  output logic                   id_hit,
+    // ID lookup
+    input  logic [HOST_ID_W-1:0] query_id,
+    output logic                 id_hit,
 
-  // Progress from the W path
-  input  logic                   wdone_valid,
-  input  logic [WQ_IDX_W-1:0]    wdone_idx,
-  input  logic                   pdone_a_valid,
-  input  logic [WQ_IDX_W-1:0]    pdone_a_idx,
-  input  logic                   pdone_b_valid,
-  input  logic [WQ_IDX_W-1:0]    pdone_b_idx,
-  input  logic                   cfgwr_valid,
-  input  logic [WQ_IDX_W-1:0]    cfgwr_idx,
-  input  logic [31:0]            cfgwr_data,
-  input  logic [3:0]             cfgwr_be,
-  output logic                   cfgwr_ready,
+    // Progress from the W path
+    input  logic                wdone_valid,
+    input  logic [WQ_IDX_W-1:0] wdone_idx,
+    input  logic                pdone_a_valid,
+    input  logic [WQ_IDX_W-1:0] pdone_a_idx,
+    input  logic                pdone_b_valid,
+    input  logic [WQ_IDX_W-1:0] pdone_b_idx,
+    input  logic                cfgwr_valid,
+    input  logic [WQ_IDX_W-1:0] cfgwr_idx,
+    input  logic [        31:0] cfgwr_data,
+    input  logic [         3:0] cfgwr_be,
+    output logic                cfgwr_ready,
 
-  // CfgWr completion release
-  input  logic                   rel_valid,
-  input  logic [WQ_IDX_W-1:0]    rel_entry,
-  input  rel_status_e            rel_status,
+    // CfgWr completion release
+    input logic                       rel_valid,
+    input logic        [WQ_IDX_W-1:0] rel_entry,
+    input rel_status_e                rel_status,
 
-  // CfgWr toward the tag pool and NP queue
-  output logic                   np_valid,
-  output np_req_t                np_req,
-  input  logic                   np_grant,
+    // CfgWr toward the tag pool and NP queue
+    output logic    np_valid,
+    output np_req_t np_req,
+    input  logic    np_grant,
 
-  // B head
-  output logic                   b_valid,
-  output logic [HOST_ID_W-1:0]   b_id,
-  output logic [1:0]             b_resp,
-  input  logic                   b_take,
+    // B head
+    output logic                 b_valid,
+    output logic [HOST_ID_W-1:0] b_id,
+    output logic [          1:0] b_resp,
+    input  logic                 b_take,
 
-  output logic                   empty
+    output logic empty
 );
 
   localparam int PTR_W = WQ_IDX_W + 1;
@@ -66,22 +66,22 @@ module snd_host_wq
   // ===========================================================================
   // Entries
   // ===========================================================================
-  logic [HOST_ID_W-1:0] wq_id   [WQ_DEPTH];
-  logic [27:2]          wq_ecam [WQ_DEPTH];
-  logic [31:0]          wq_data [WQ_DEPTH];
-  logic [3:0]           wq_be   [WQ_DEPTH];
-  cst_e                 wq_st   [WQ_DEPTH];
-  logic [WQ_DEPTH-1:0]  wq_cfg;
-  logic [WQ_DEPTH-1:0]  wq_type1;
-  logic [WQ_DEPTH-1:0]  wq_done;
-  logic [WQ_DEPTH-1:0]  wq_wdone;
-  logic [WQ_DEPTH-1:0]  wq_cont;
-  logic [WQ_DEPTH-1:0]  wq_live;
+  logic [HOST_ID_W-1:0] wq_id      [WQ_DEPTH];
+  logic [         27:2] wq_ecam    [WQ_DEPTH];
+  logic [         31:0] wq_data    [WQ_DEPTH];
+  logic [          3:0] wq_be      [WQ_DEPTH];
+  cst_e                 wq_st      [WQ_DEPTH];
+  logic [ WQ_DEPTH-1:0] wq_cfg;
+  logic [ WQ_DEPTH-1:0] wq_type1;
+  logic [ WQ_DEPTH-1:0] wq_done;
+  logic [ WQ_DEPTH-1:0] wq_wdone;
+  logic [ WQ_DEPTH-1:0] wq_cont;
+  logic [ WQ_DEPTH-1:0] wq_live;
 
-  logic [PTR_W-1:0]     count;
-  logic [PTR_W-1:0]     tail_q;
-  logic [PTR_W-1:0]     head_q;
-  logic [WQ_IDX_W-1:0]  h;
+  logic [    PTR_W-1:0] count;
+  logic [    PTR_W-1:0] tail_q;
+  logic [    PTR_W-1:0] head_q;
+  logic [ WQ_IDX_W-1:0] h;
   logic                 alloc_fire;
 
   assign count       = tail_q - head_q;
@@ -94,7 +94,7 @@ module snd_host_wq
   always_comb begin
     for (int i = 0; i < WQ_DEPTH; i++) begin
       logic [WQ_IDX_W-1:0] offset;
-      offset       = WQ_IDX_W'($unsigned(i)) - h;
+      offset     = WQ_IDX_W'($unsigned(i)) - h;
       wq_live[i] = ({1'b0, offset} < count);
     end
   end
@@ -122,51 +122,50 @@ module snd_host_wq
   // ===========================================================================
   // CfgWr issue, first sends in order, then CRS retries of the head
   // ===========================================================================
-  logic                      cfg_fifo_valid;
-  logic [WQ_IDX_W-1:0]       cfg_fifo_idx;
-  logic                      cfg_fifo_pop;
-  logic                      crs_seen;
-  logic                      crs_again;
-  logic [CRS_RETRY_W-1:0]    crs_count_q;
-  logic                      crs_wait_q;
-  logic                      crs_due_q;
-  logic                      rty_sel;
-  logic [WQ_IDX_W-1:0]       np_idx;
+  logic                   cfg_fifo_valid;
+  logic [   WQ_IDX_W-1:0] cfg_fifo_idx;
+  logic                   cfg_fifo_pop;
+  logic                   crs_seen;
+  logic                   crs_again;
+  logic [CRS_RETRY_W-1:0] crs_count_q;
+  logic                   crs_wait_q;
+  logic                   crs_due_q;
+  logic                   rty_sel;
+  logic [   WQ_IDX_W-1:0] np_idx;
 
   snd_host_fifo #(
-    .WIDTH (WQ_IDX_W),
-    .DEPTH (WQ_DEPTH)
+      .WIDTH(WQ_IDX_W),
+      .DEPTH(WQ_DEPTH)
   ) u_cfg_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (cfgwr_valid),
-    .in_ready  (cfgwr_ready),
-    .in_data   (cfgwr_idx),
-    .out_valid (cfg_fifo_valid),
-    .out_ready (cfg_fifo_pop),
-    .out_data  (cfg_fifo_idx)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cfgwr_valid),
+      .in_ready (cfgwr_ready),
+      .in_data  (cfgwr_idx),
+      .out_valid(cfg_fifo_valid),
+      .out_ready(cfg_fifo_pop),
+      .out_data (cfg_fifo_idx)
   );
 
   // A contained port drops its unsent CfgWr
   assign cfg_fifo_pop = cfg_fifo_valid && (cut || (np_grant && !rty_sel));
 
-  assign crs_seen  = !empty && !cut && !wq_cont[h] && wq_cfg[h] && wq_done[h] &&
-                     (wq_st[h] == ST_CRS);
-  assign crs_again = (crs_count_q < crs_retry);
-  assign rty_sel   = crs_due_q;
-  assign np_idx    = rty_sel ? h : cfg_fifo_idx;
-  assign np_valid  = !cut && (crs_due_q || cfg_fifo_valid);
+  assign crs_seen     = !empty && !cut && !wq_cont[h] && wq_cfg[h] && wq_done[h] && (wq_st[h] == ST_CRS);
+  assign crs_again    = (crs_count_q < crs_retry);
+  assign rty_sel      = crs_due_q;
+  assign np_idx       = rty_sel ? h : cfg_fifo_idx;
+  assign np_valid     = !cut && (crs_due_q || cfg_fifo_valid);
 
   always_comb begin
-    np_req       = '0;
-    np_req.kind  = NP_CFGWR;
-    np_req.type1 = wq_type1[np_idx];
+    np_req         = '0;
+    np_req.kind    = NP_CFGWR;
+    np_req.type1   = wq_type1[np_idx];
     np_req.dw_addr = {36'd0, wq_ecam[np_idx]};
-    np_req.len   = 10'd1;
-    np_req.fbe   = wq_be[np_idx];
-    np_req.data  = wq_data[np_idx];
-    np_req.entry = np_idx;
-    np_req.bytes = MRD_BYTES_W'(4);
+    np_req.len     = 10'd1;
+    np_req.fbe     = wq_be[np_idx];
+    np_req.data    = wq_data[np_idx];
+    np_req.entry   = np_idx;
+    np_req.bytes   = MRD_BYTES_W'(4);
   end
 
   always_ff @(posedge clk) begin
@@ -257,8 +256,11 @@ module snd_host_wq
           if (wdone_valid && (wdone_idx == WQ_IDX_W'($unsigned(i)))) begin
             wq_wdone[i] <= 1'b1;
           end
-          if ((pdone_a_valid && (pdone_a_idx == WQ_IDX_W'($unsigned(i)))) ||
-              (pdone_b_valid && (pdone_b_idx == WQ_IDX_W'($unsigned(i))))) begin
+          if ((pdone_a_valid && (pdone_a_idx == WQ_IDX_W'($unsigned(
+                  i
+              )))) || (pdone_b_valid && (pdone_b_idx == WQ_IDX_W'($unsigned(
+                  i
+              ))))) begin
             wq_done[i] <= 1'b1;
           end
           if (rel_valid && !cut && (rel_entry == WQ_IDX_W'($unsigned(i)))) begin

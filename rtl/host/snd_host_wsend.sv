@@ -7,46 +7,46 @@ module snd_host_wsend
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [NUM_PORTS-1:0]                  usable,
-  input  logic [NUM_PORTS-1:0][15:0]            req_id,
+    input logic [NUM_PORTS-1:0]       usable,
+    input logic [NUM_PORTS-1:0][15:0] req_id,
 
-  // Descriptors
-  input  logic                                  desc_valid,
-  input  wdesc_t                                desc,
-  output logic                                  desc_pop,
+    // Descriptors
+    input  logic   desc_valid,
+    input  wdesc_t desc,
+    output logic   desc_pop,
 
-  // Staging read port, data one cycle after the request and held after
-  output logic                                  stage_rd_en,
-  output logic [WSTAGE_W-1:0]                   stage_rd_line,
-  output logic [WSTAGE_W:0]                     stage_rptr,
+    // Staging read port, data one cycle after the request and held after
+    output logic                stage_rd_en,
+    output logic [WSTAGE_W-1:0] stage_rd_line,
+    output logic [  WSTAGE_W:0] stage_rptr,
 
-  // P request streams, data comes from the staging read register
-  output logic [NUM_PORTS-1:0]                  p_valid,
-  input  logic [NUM_PORTS-1:0]                  p_ready,
-  output logic                                  p_sop,
-  output logic                                  p_eop,
-  output logic [TLP_HDR_W-1:0]                  p_hdr,
-  output logic [TLP_KEEP_W-1:0]                 p_keep,
+    // P request streams, data comes from the staging read register
+    output logic [ NUM_PORTS-1:0] p_valid,
+    input  logic [ NUM_PORTS-1:0] p_ready,
+    output logic                  p_sop,
+    output logic                  p_eop,
+    output logic [ TLP_HDR_W-1:0] p_hdr,
+    output logic [TLP_KEEP_W-1:0] p_keep,
 
-  // Write progress
-  output logic                                  pdone_a_valid,
-  output logic                                  pdone_a_port,
-  output logic [WQ_IDX_W-1:0]                   pdone_a_idx,
-  output logic                                  pdone_b_valid,
-  output logic                                  pdone_b_port,
-  output logic [WQ_IDX_W-1:0]                   pdone_b_idx,
-  output logic                                  cfgwr_valid,
-  output logic                                  cfgwr_port,
-  output logic [WQ_IDX_W-1:0]                   cfgwr_idx,
-  output logic [31:0]                           cfgwr_data,
-  output logic [3:0]                            cfgwr_be,
-  input  logic [NUM_PORTS-1:0]                  cfgwr_ready,
+    // Write progress
+    output logic                 pdone_a_valid,
+    output logic                 pdone_a_port,
+    output logic [ WQ_IDX_W-1:0] pdone_a_idx,
+    output logic                 pdone_b_valid,
+    output logic                 pdone_b_port,
+    output logic [ WQ_IDX_W-1:0] pdone_b_idx,
+    output logic                 cfgwr_valid,
+    output logic                 cfgwr_port,
+    output logic [ WQ_IDX_W-1:0] cfgwr_idx,
+    output logic [         31:0] cfgwr_data,
+    output logic [          3:0] cfgwr_be,
+    input  logic [NUM_PORTS-1:0] cfgwr_ready,
 
-  // Output held by a full P queue
-  output logic [NUM_PORTS-1:0]                  blocked
+    // Output held by a full P queue
+    output logic [NUM_PORTS-1:0] blocked
 );
 
   // ===========================================================================
@@ -56,19 +56,19 @@ module snd_host_wsend
   logic                  o_port_q;
   logic                  o_sop_q;
   logic                  o_eop_q;
-  logic [TLP_HDR_W-1:0]  o_hdr_q;
+  logic [ TLP_HDR_W-1:0] o_hdr_q;
   logic [TLP_KEEP_W-1:0] o_keep_q;
   logic                  o_last_q;
-  logic [WQ_IDX_W-1:0]   o_idx_q;
+  logic [  WQ_IDX_W-1:0] o_idx_q;
   logic                  o_ready;
   logic                  o_free;
 
   logic                  s_active_q;
-  logic [WSTAGE_W-1:0]   s_line_q;
-  logic [4:0]            s_nlines_q;
-  logic [1:0]            s_tail_q;
-  logic [4:0]            s_beat_q;
-  logic [WSTAGE_W:0]     rptr_q;
+  logic [  WSTAGE_W-1:0] s_line_q;
+  logic [           4:0] s_nlines_q;
+  logic [           1:0] s_tail_q;
+  logic [           4:0] s_beat_q;
+  logic [    WSTAGE_W:0] rptr_q;
   logic                  s_final;
 
   assign o_ready = p_ready[o_port_q];
@@ -87,44 +87,41 @@ module snd_host_wsend
   // ===========================================================================
   // Next action
   // ===========================================================================
-  logic                  load_first;
-  logic                  load_next;
-  logic                  drop;
-  logic [4:0]            skip_lines;
-  logic                  hs_eop;
+  logic       load_first;
+  logic       load_next;
+  logic       drop;
+  logic [4:0] skip_lines;
+  logic       hs_eop;
 
-  assign hs_eop     = o_valid_q && o_ready && o_eop_q;
-  assign load_next  = s_active_q && o_free;
-  assign load_first = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) &&
-                      usable[desc.port];
-  assign drop       = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) &&
-                      !usable[desc.port];
+  assign hs_eop = o_valid_q && o_ready && o_eop_q;
+  assign load_next = s_active_q && o_free;
+  assign load_first = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) && usable[desc.port];
+  assign drop = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) && !usable[desc.port];
   // A CfgWr waits for room in its port's issue queue
-  assign desc_pop   = !s_active_q && o_free && desc_valid &&
-                      ((desc.kind != WD_CFG) || cfgwr_ready[desc.port]);
+  assign desc_pop = !s_active_q && o_free && desc_valid && ((desc.kind != WD_CFG) || cfgwr_ready[desc.port]);
 
   // A TLP for a port that is not up is skipped in staging
-  assign skip_lines    = drop ? desc.nlines : 5'd0;
-  assign stage_rd_en   = load_first || load_next;
+  assign skip_lines = drop ? desc.nlines : 5'd0;
+  assign stage_rd_en = load_first || load_next;
   assign stage_rd_line = load_first ? desc.line : (s_line_q + s_beat_q);
-  assign stage_rptr    = rptr_q;
+  assign stage_rptr = rptr_q;
 
   // ===========================================================================
   // Progress reports
   // ===========================================================================
   assign pdone_a_valid = hs_eop && o_last_q;
-  assign pdone_a_port  = o_port_q;
-  assign pdone_a_idx   = o_idx_q;
+  assign pdone_a_port = o_port_q;
+  assign pdone_a_idx = o_idx_q;
 
   assign pdone_b_valid = (desc_pop && (desc.kind == WD_DONE)) || (drop && desc.last);
-  assign pdone_b_port  = desc.port;
-  assign pdone_b_idx   = desc.idx;
+  assign pdone_b_port = desc.port;
+  assign pdone_b_idx = desc.idx;
 
   assign cfgwr_valid = desc_pop && (desc.kind == WD_CFG) && usable[desc.port];
-  assign cfgwr_port  = desc.port;
-  assign cfgwr_idx   = desc.idx;
-  assign cfgwr_data  = desc.dw_addr[31:0];
-  assign cfgwr_be    = desc.fbe;
+  assign cfgwr_port = desc.port;
+  assign cfgwr_idx = desc.idx;
+  assign cfgwr_data = desc.dw_addr[31:0];
+  assign cfgwr_be = desc.fbe;
 
   // ===========================================================================
   // Registers
@@ -168,11 +165,10 @@ module snd_host_wsend
 
   always_ff @(posedge clk) begin
     if (load_first) begin
-      s_line_q   <= desc.line;
+      s_line_q <= desc.line;
       s_nlines_q <= desc.nlines;
-      s_tail_q   <= desc.len[1:0];
-      o_hdr_q    <= mem_hdr(1'b1, desc.dw_addr, {3'd0, desc.len}, req_id[desc.port], 8'd0,
-                            desc.fbe, desc.lbe);
+      s_tail_q <= desc.len[1:0];
+      o_hdr_q <= mem_hdr(1'b1, desc.dw_addr, {3'd0, desc.len}, req_id[desc.port], 8'd0, desc.fbe, desc.lbe);
     end
   end
 

@@ -6,11 +6,11 @@
 interface snd_ctl_if;
   import snd_pkg::*;
 
-  logic        link_up;
-  logic        active;
-  logic        gate;
-  logic        flush;
-  logic        drained;
+  logic link_up;
+  logic active;
+  logic gate;
+  logic flush;
+  logic drained;
 
   modport cont(output link_up, output active, output gate, output flush, input drained);
   modport unit(input link_up, input active, input gate, input flush);

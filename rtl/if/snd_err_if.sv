@@ -6,9 +6,9 @@
 interface snd_err_if;
   import snd_pkg::*;
 
-  err_vec_t             err;
-  logic                 hdr_valid;
-  logic [TLP_HDR_W-1:0] hdr;
+  err_vec_t                 err;
+  logic                     hdr_valid;
+  logic     [TLP_HDR_W-1:0] hdr;
 
   modport src(output err, output hdr_valid, output hdr);
   modport dst(input err, input hdr_valid, input hdr);

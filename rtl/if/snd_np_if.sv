@@ -8,7 +8,7 @@ interface snd_np_if;
 
   logic                 valid;
   logic [TLP_HDR_W-1:0] hdr;
-  logic [SEQ_W-1:0]     stamp;
+  logic [    SEQ_W-1:0] stamp;
   logic                 unsup;
 
   // NPH credit return, one request per pulse

@@ -9,7 +9,7 @@ interface snd_post_if;
   // Descriptor, one per released TLP in arrival order
   logic                  valid;
   logic                  ready;
-  logic [TLP_HDR_W-1:0]  hdr;
+  logic [ TLP_HDR_W-1:0] hdr;
   logic [PRX_HALF_W-1:0] base;
 
   // Buffer read, data one cycle after the request
@@ -20,8 +20,24 @@ interface snd_post_if;
   // Oldest released TLP has left the buffer
   logic                  free;
 
-  modport src(output valid, output hdr, output base, input ready,
-              input rd_en, input rd_half, output rd_data, input free);
-  modport dst(input valid, input hdr, input base, output ready,
-              output rd_en, output rd_half, input rd_data, output free);
+  modport src(
+      output valid,
+      output hdr,
+      output base,
+      input ready,
+      input rd_en,
+      input rd_half,
+      output rd_data,
+      input free
+  );
+  modport dst(
+      input valid,
+      input hdr,
+      input base,
+      output ready,
+      output rd_en,
+      output rd_half,
+      input rd_data,
+      output free
+  );
 endinterface

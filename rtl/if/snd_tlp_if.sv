@@ -10,7 +10,7 @@ interface snd_tlp_if;
   logic                  ready;
   logic                  sop;
   logic                  eop;
-  logic [TLP_HDR_W-1:0]  hdr;
+  logic [ TLP_HDR_W-1:0] hdr;
   logic [TLP_DATA_W-1:0] data;
   logic [TLP_KEEP_W-1:0] keep;
 

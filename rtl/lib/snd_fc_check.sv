@@ -4,13 +4,13 @@
 // =============================================================================
 
 module snd_fc_check #(
-  parameter int W = 8
+    parameter int W = 8
 ) (
-  input  logic         infinite,
-  input  logic [W-1:0] limit,
-  input  logic [W-1:0] consumed,
-  input  logic [W-1:0] needed,
-  output logic         ok
+    input  logic         infinite,
+    input  logic [W-1:0] limit,
+    input  logic [W-1:0] consumed,
+    input  logic [W-1:0] needed,
+    output logic         ok
 );
 
   logic [W-1:0] margin;

@@ -4,27 +4,27 @@
 // =============================================================================
 
 module snd_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  localparam int CNT_W = $clog2(DEPTH + 1),
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
+    localparam int CNT_W = $clog2(DEPTH + 1),
+    localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  input  logic             in_valid,
-  output logic             in_ready,
-  input  logic [WIDTH-1:0] in_data,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
 
-  output logic             out_valid,
-  input  logic             out_ready,
-  output logic [WIDTH-1:0] out_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data,
 
-  output logic [CNT_W-1:0] count
+    output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem    [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             push;

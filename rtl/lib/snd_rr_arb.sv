@@ -4,19 +4,19 @@
 // =============================================================================
 
 module snd_rr_arb #(
-  parameter int N = 4
+    parameter int N = 4
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  logic [N-1:0] req,
-  input  logic         advance,
-  output logic [N-1:0] grant
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [N-1:0] req,
+    input  logic         advance,
+    output logic [N-1:0] grant
 );
 
-  logic [N-1:0]   last;
+  logic [  N-1:0] last;
   logic [2*N-1:0] doubled;
   logic [2*N-1:0] masked;
-  logic [N-1:0]   above;
+  logic [  N-1:0] above;
 
   // Requests above the last winner first, then wrap
   always_comb begin
@@ -38,7 +38,7 @@ module snd_rr_arb #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last <= {1'b1, {(N - 1){1'b0}}};
+      last <= {1'b1, {(N - 1) {1'b0}}};
     end else if (advance && (req != '0)) begin
       last <= grant;
     end

@@ -8,67 +8,67 @@ package snd_pkg;
   // ===========================================================================
   // Block sizes
   // ===========================================================================
-  localparam int NUM_PORTS      = 2;
-  localparam int PORT_W         = 1;
+  localparam int NUM_PORTS = 2;
+  localparam int PORT_W = 1;
 
-  localparam int HOST_ADDR_W    = 40;
-  localparam int HOST_DATA_W    = 64;
-  localparam int HOST_STRB_W    = HOST_DATA_W / 8;
-  localparam int HOST_ID_W      = 6;
-  localparam int AXI_LEN_W      = 8;
+  localparam int HOST_ADDR_W = 40;
+  localparam int HOST_DATA_W = 64;
+  localparam int HOST_STRB_W = HOST_DATA_W / 8;
+  localparam int HOST_ID_W = 6;
+  localparam int AXI_LEN_W = 8;
 
-  localparam int MEM_ADDR_W     = 40;
-  localparam int MEM_DATA_W     = 256;
-  localparam int MEM_STRB_W     = MEM_DATA_W / 8;
-  localparam int MEM_ID_W       = 5;
+  localparam int MEM_ADDR_W = 40;
+  localparam int MEM_DATA_W = 256;
+  localparam int MEM_STRB_W = MEM_DATA_W / 8;
+  localparam int MEM_ID_W = 5;
 
-  localparam int APB_ADDR_W     = 12;
-  localparam int APB_DATA_W     = 32;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
 
-  localparam int TLP_DATA_W     = 128;
-  localparam int TLP_HDR_W      = 128;
-  localparam int TLP_KEEP_W     = TLP_DATA_W / 32;
+  localparam int TLP_DATA_W = 128;
+  localparam int TLP_HDR_W = 128;
+  localparam int TLP_KEEP_W = TLP_DATA_W / 32;
 
   // Tags, read table and completion ring
-  localparam int TAG_W          = 5;
+  localparam int TAG_W = 5;
   localparam int NUM_TAG_VALUES = 32;
   localparam int TAGS_IN_FLIGHT = 16;
-  localparam int RT_DEPTH       = 16;
-  localparam int RT_IDX_W       = 4;
-  localparam int WQ_DEPTH       = 16;
-  localparam int WQ_IDX_W       = 4;
-  localparam int RING_LINES     = 256;
-  localparam int RING_LINE_W    = 8;
-  localparam int RING_SPAN_W    = 6;
+  localparam int RT_DEPTH = 16;
+  localparam int RT_IDX_W = 4;
+  localparam int WQ_DEPTH = 16;
+  localparam int WQ_IDX_W = 4;
+  localparam int RING_LINES = 256;
+  localparam int RING_LINE_W = 8;
+  localparam int RING_SPAN_W = 6;
   localparam int OWED_BEATS_MAX = 60;
-  localparam int MRD_BYTES_W    = 10;
+  localparam int MRD_BYTES_W = 10;
 
   // Downstream queues
-  localparam int PQ_DEPTH       = 16;
-  localparam int PQ_DATA_LINES  = 64;
-  localparam int NPQ_DEPTH      = 16;
+  localparam int PQ_DEPTH = 16;
+  localparam int PQ_DATA_LINES = 64;
+  localparam int NPQ_DEPTH = 16;
 
   // Upstream buffers
-  localparam int PRX_HDRS       = 16;
-  localparam int PRX_HALVES     = 128;
-  localparam int PRX_HALF_W     = 7;
-  localparam int DRD_RING       = 32;
-  localparam int STAGE_SLOTS    = 32;
+  localparam int PRX_HDRS = 16;
+  localparam int PRX_HALVES = 128;
+  localparam int PRX_HALF_W = 7;
+  localparam int DRD_RING = 32;
+  localparam int STAGE_SLOTS = 32;
   localparam int SLOTS_PER_PORT = 16;
-  localparam int STAGE_LINES    = 512;
-  localparam int WRITES_MAX     = 32;
+  localparam int STAGE_LINES = 512;
+  localparam int WRITES_MAX = 32;
 
   // Posted sequence numbers (fence stamps)
-  localparam int SEQ_W          = 8;
+  localparam int SEQ_W = 8;
 
   // Flow control
-  localparam int FC_HDR_W       = 8;
-  localparam int FC_DATA_W      = 12;
-  localparam logic [FC_HDR_W-1:0]  ADV_PH   = 8'd16;
-  localparam logic [FC_DATA_W-1:0] ADV_PD   = 12'd128;
-  localparam logic [FC_HDR_W-1:0]  ADV_NPH  = 8'd32;
-  localparam logic [FC_DATA_W-1:0] ADV_NPD  = 12'd8;
-  localparam logic [FC_HDR_W-1:0]  ADV_CPLH = 8'd0;
+  localparam int FC_HDR_W = 8;
+  localparam int FC_DATA_W = 12;
+  localparam logic [FC_HDR_W-1:0] ADV_PH = 8'd16;
+  localparam logic [FC_DATA_W-1:0] ADV_PD = 12'd128;
+  localparam logic [FC_HDR_W-1:0] ADV_NPH = 8'd32;
+  localparam logic [FC_DATA_W-1:0] ADV_NPD = 12'd8;
+  localparam logic [FC_HDR_W-1:0] ADV_CPLH = 8'd0;
   localparam logic [FC_DATA_W-1:0] ADV_CPLD = 12'd0;
 
   // Credit types, index into limit and infinite vectors
@@ -80,15 +80,15 @@ package snd_pkg;
     FC_CPLH = 3'd4,
     FC_CPLD = 3'd5
   } fc_type_e;
-  localparam int FC_TYPES       = 6;
+  localparam int FC_TYPES = 6;
 
   // Timebase
-  localparam int TICK_CYCLES    = 80;
-  localparam int CTO_W          = 16;
+  localparam int TICK_CYCLES = 80;
+  localparam int CTO_W = 16;
   localparam logic [CTO_W-1:0] CTO_MIN_US = 16'd50;
   localparam logic [CTO_W-1:0] CTO_MAX_US = 16'd50000;
-  localparam int TICK_COUNT_W   = 17;
-  localparam int CRS_RETRY_W    = 8;
+  localparam int TICK_COUNT_W = 17;
+  localparam int CRS_RETRY_W = 8;
 
   // ===========================================================================
   // TLP header fields
@@ -102,43 +102,43 @@ package snd_pkg;
 
   typedef logic [7:0] fmt_type_t;
 
-  localparam fmt_type_t FT_MRD32    = 8'h00;
-  localparam fmt_type_t FT_MRD64    = 8'h20;
-  localparam fmt_type_t FT_MRDLK32  = 8'h01;
-  localparam fmt_type_t FT_MRDLK64  = 8'h21;
-  localparam fmt_type_t FT_MWR32    = 8'h40;
-  localparam fmt_type_t FT_MWR64    = 8'h60;
-  localparam fmt_type_t FT_IORD     = 8'h02;
-  localparam fmt_type_t FT_IOWR     = 8'h42;
-  localparam fmt_type_t FT_CFGRD0   = 8'h04;
-  localparam fmt_type_t FT_CFGWR0   = 8'h44;
-  localparam fmt_type_t FT_CFGRD1   = 8'h05;
-  localparam fmt_type_t FT_CFGWR1   = 8'h45;
-  localparam fmt_type_t FT_CPL      = 8'h0A;
-  localparam fmt_type_t FT_CPLD     = 8'h4A;
-  localparam fmt_type_t FT_CPLLK    = 8'h0B;
-  localparam fmt_type_t FT_CPLDLK   = 8'h4B;
+  localparam fmt_type_t FT_MRD32 = 8'h00;
+  localparam fmt_type_t FT_MRD64 = 8'h20;
+  localparam fmt_type_t FT_MRDLK32 = 8'h01;
+  localparam fmt_type_t FT_MRDLK64 = 8'h21;
+  localparam fmt_type_t FT_MWR32 = 8'h40;
+  localparam fmt_type_t FT_MWR64 = 8'h60;
+  localparam fmt_type_t FT_IORD = 8'h02;
+  localparam fmt_type_t FT_IOWR = 8'h42;
+  localparam fmt_type_t FT_CFGRD0 = 8'h04;
+  localparam fmt_type_t FT_CFGWR0 = 8'h44;
+  localparam fmt_type_t FT_CFGRD1 = 8'h05;
+  localparam fmt_type_t FT_CFGWR1 = 8'h45;
+  localparam fmt_type_t FT_CPL = 8'h0A;
+  localparam fmt_type_t FT_CPLD = 8'h4A;
+  localparam fmt_type_t FT_CPLLK = 8'h0B;
+  localparam fmt_type_t FT_CPLDLK = 8'h4B;
   localparam fmt_type_t FT_FETCHADD32 = 8'h4C;
   localparam fmt_type_t FT_FETCHADD64 = 8'h6C;
-  localparam fmt_type_t FT_SWAP32   = 8'h4D;
-  localparam fmt_type_t FT_SWAP64   = 8'h6D;
-  localparam fmt_type_t FT_CAS32    = 8'h4E;
-  localparam fmt_type_t FT_CAS64    = 8'h6E;
+  localparam fmt_type_t FT_SWAP32 = 8'h4D;
+  localparam fmt_type_t FT_SWAP64 = 8'h6D;
+  localparam fmt_type_t FT_CAS32 = 8'h4E;
+  localparam fmt_type_t FT_CAS64 = 8'h6E;
   // Messages are 8'b0011_0rrr (no data) and 8'b0111_0rrr (with data)
   localparam logic [4:0] MSG_TYPE_HI = 5'b10000;
 
   // Completion status
-  localparam logic [2:0] CPL_SC  = 3'b000;
-  localparam logic [2:0] CPL_UR  = 3'b001;
+  localparam logic [2:0] CPL_SC = 3'b000;
+  localparam logic [2:0] CPL_UR = 3'b001;
   localparam logic [2:0] CPL_CRS = 3'b010;
-  localparam logic [2:0] CPL_CA  = 3'b100;
+  localparam logic [2:0] CPL_CA = 3'b100;
 
   // Message codes
-  localparam logic [7:0] MSG_ASSERT_INTA   = 8'h20;
+  localparam logic [7:0] MSG_ASSERT_INTA = 8'h20;
   localparam logic [7:0] MSG_DEASSERT_INTA = 8'h24;
-  localparam logic [7:0] MSG_ERR_COR       = 8'h30;
-  localparam logic [7:0] MSG_ERR_NONFATAL  = 8'h31;
-  localparam logic [7:0] MSG_ERR_FATAL     = 8'h33;
+  localparam logic [7:0] MSG_ERR_COR = 8'h30;
+  localparam logic [7:0] MSG_ERR_NONFATAL = 8'h31;
+  localparam logic [7:0] MSG_ERR_FATAL = 8'h33;
 
   // Field accessors on a 128-bit header
   function automatic fmt_type_t hdr_fmt_type(input logic [TLP_HDR_W-1:0] hdr);
@@ -262,19 +262,19 @@ package snd_pkg;
 
   typedef struct packed {
     window_t [NUM_WINDOWS-1:0] win;
-    logic [7:0]              sec_bus;
-    logic [7:0]              sub_bus;
-    logic [15:0]             req_id;
-    mps_e                    mps;
-    mrrs_e                   mrrs;
-    rcb_e                    rcb;
-    logic                    ro_en;
-    logic                    ido_en;
-    logic                    crs_vis;
-    logic [CRS_RETRY_W-1:0]  crs_retry;
-    logic [CTO_W-1:0]        cto_us;
-    trigger_e                trigger;
-    logic                    resp_ones;
+    logic [7:0]                sec_bus;
+    logic [7:0]                sub_bus;
+    logic [15:0]               req_id;
+    mps_e                      mps;
+    mrrs_e                     mrrs;
+    rcb_e                      rcb;
+    logic                      ro_en;
+    logic                      ido_en;
+    logic                      crs_vis;
+    logic [CRS_RETRY_W-1:0]    crs_retry;
+    logic [CTO_W-1:0]          cto_us;
+    trigger_e                  trigger;
+    logic                      resp_ones;
   } port_cfg_t;
 
   typedef struct packed {
@@ -333,16 +333,14 @@ package snd_pkg;
   } port_state_e;
 
   // Credit check with the modulo rule of the PCIe flow control
-  function automatic logic fc_hdr_ok(input logic [FC_HDR_W-1:0] limit,
-                                     input logic [FC_HDR_W-1:0] consumed,
+  function automatic logic fc_hdr_ok(input logic [FC_HDR_W-1:0] limit, input logic [FC_HDR_W-1:0] consumed,
                                      input logic [FC_HDR_W-1:0] needed);
     logic [FC_HDR_W-1:0] diff;
     diff = limit - consumed - needed;
     return diff <= (1 << (FC_HDR_W - 1));
   endfunction
 
-  function automatic logic fc_data_ok(input logic [FC_DATA_W-1:0] limit,
-                                      input logic [FC_DATA_W-1:0] consumed,
+  function automatic logic fc_data_ok(input logic [FC_DATA_W-1:0] limit, input logic [FC_DATA_W-1:0] consumed,
                                       input logic [FC_DATA_W-1:0] needed);
     logic [FC_DATA_W-1:0] diff;
     diff = limit - consumed - needed;
@@ -350,8 +348,7 @@ package snd_pkg;
   endfunction
 
   // Modulo fence compare, true once retired has reached stamp
-  function automatic logic seq_reached(input logic [SEQ_W-1:0] retired,
-                                       input logic [SEQ_W-1:0] stamp);
+  function automatic logic seq_reached(input logic [SEQ_W-1:0] retired, input logic [SEQ_W-1:0] stamp);
     logic [SEQ_W-1:0] diff;
     diff = retired - stamp;
     return ~diff[SEQ_W-1];

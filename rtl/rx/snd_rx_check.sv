@@ -213,12 +213,11 @@ module snd_rx_check
   // ===========================================================================
   // Credit and space check at the first beat
   // ===========================================================================
-  assign ph_ok = fc_hdr_ok(fc_ph_alloc, ph_rcvd, FC_HDR_W'(1));
-  assign pd_ok = fc_data_ok(fc_pd_alloc, pd_rcvd, tlp.data_credits);
-  assign nph_ok = fc_hdr_ok(fc_nph_alloc, nph_rcvd, FC_HDR_W'(1));
-  assign npd_ok = fc_data_ok(fc_npd_alloc, npd_rcvd, tlp.data_credits);
-  assign space_ok = (ph_used < PH_USED_W'(ADV_PH)) &&
-                    ({4'd0, pd_used} + tlp.data_credits <= ADV_PD);
+  assign ph_ok    = fc_hdr_ok(fc_ph_alloc, ph_rcvd, FC_HDR_W'(1));
+  assign pd_ok    = fc_data_ok(fc_pd_alloc, pd_rcvd, tlp.data_credits);
+  assign nph_ok   = fc_hdr_ok(fc_nph_alloc, nph_rcvd, FC_HDR_W'(1));
+  assign npd_ok   = fc_data_ok(fc_npd_alloc, npd_rcvd, tlp.data_credits);
+  assign space_ok = (ph_used < PH_USED_W'(ADV_PH)) && ({4'd0, pd_used} + tlp.data_credits <= ADV_PD);
 
   always_comb begin
     first_over = 1'b0;
@@ -287,8 +286,7 @@ module snd_rx_check
   // ===========================================================================
   assign active_now = tlp_active && ctl.active;
   assign dropped = malformed || tlp_over || !active_now;
-  assign write_pass   = last && (tlp.kind == KIND_WRITE) && tlp_store && !dropped &&
-                        !tlp.unsup && !tlp.poison;
+  assign write_pass = last && (tlp.kind == KIND_WRITE) && tlp_store && !dropped && !tlp.unsup && !tlp.poison;
   assign intx_pass = last && (tlp.kind == KIND_INTX) && !dropped;
   assign post_push = write_pass || intx_pass;
   assign request_pass = last && (tlp.kind == KIND_REQUEST) && !dropped;
@@ -351,8 +349,7 @@ module snd_rx_check
   // ===========================================================================
   // Posted buffer
   // ===========================================================================
-  assign buf_wr_en   = s1_valid && tlp_store && (s1_keep != '0) &&
-                       (FC_DATA_W'(beat_index) < tlp.data_credits);
+  assign buf_wr_en = s1_valid && tlp_store && (s1_keep != '0) && (FC_DATA_W'(beat_index) < tlp.data_credits);
   assign buf_wr_half = next_base + PRX_HALF_W'(beat_index);
   assign push_halves = (tlp.kind == KIND_WRITE) ? PD_USED_W'(tlp.data_credits) : '0;
 
@@ -387,7 +384,7 @@ module snd_rx_check
     end
   end
 
-  assign func    = hdr_req_id(tlp_hdr)[FUNC_W-1:0];
+  assign func    = hdr_req_id(tlp_hdr) [FUNC_W-1:0];
   assign use_ido = cfg.port[PORT].ido_en && hdr_ido(tlp_hdr);
 
   // IDO table, last post_seq per requester function

@@ -71,7 +71,7 @@ module snd_rx_check_chk
       if (rxc_valid) begin
         rxc_open <= !rxc_eop;
       end
-      shown   <= shown + SLOT_W'(post_valid && post_ready) - SLOT_W'(post_free);
+      shown <= shown + SLOT_W'(post_valid && post_ready) - SLOT_W'(post_free);
       // Requests of a link that went down are discarded without a free, and
       // the credits start again with the next link
       if (!link_up) begin
@@ -119,9 +119,7 @@ module snd_rx_check_chk
   // Posted queue handshake and FIFO rules
   // ===========================================================================
   a_post_stable :
-  assert property (
-    @(posedge clk) disable iff (!rst_n)
-    post_valid && !post_ready |=> post_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid && !post_ready |=> post_valid && $stable(
       post_hdr
   ) && $stable(
       post_base
@@ -137,10 +135,7 @@ module snd_rx_check_chk
   assert property (@(posedge clk) disable iff (!rst_n) post_free |-> ph_used != '0);
 
   a_write_in_free_space :
-  assert property (
-    @(posedge clk) disable iff (!rst_n)
-    buf_wr_en |-> PD_USED_W'(write_offset) < pd_free
-  );
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> PD_USED_W'(write_offset) < pd_free);
 
   // ===========================================================================
   // Credits

@@ -81,8 +81,7 @@ module snd_rx_decode
     if (length_dw == 11'd1) begin
       be_bad = last_be != '0;
     end else begin
-      be_bad = (first_be == '0) || (last_be == '0) ||
-               (!sparse_ok && !(first_contig && last_contig));
+      be_bad = (first_be == '0) || (last_be == '0) || (!sparse_ok && !(first_contig && last_contig));
     end
   end
 

@@ -6,43 +6,43 @@
 module snd_ds_npq
   import snd_pkg::*;
 #(
-  localparam int PTR_W = $clog2(NPQ_DEPTH),
-  localparam int CNT_W = $clog2(NPQ_DEPTH + 1),
-  localparam logic [CNT_W-1:0] FULL_COUNT = CNT_W'(NPQ_DEPTH)
+    localparam int               PTR_W      = $clog2(NPQ_DEPTH),
+    localparam int               CNT_W      = $clog2(NPQ_DEPTH + 1),
+    localparam logic [CNT_W-1:0] FULL_COUNT = CNT_W'(NPQ_DEPTH)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // Entry
-  input  logic                  push,
-  input  logic [TLP_HDR_W-1:0]  push_hdr,
-  input  logic [31:0]           push_data,
-  input  logic [TLP_KEEP_W-1:0] push_keep,
-  input  logic [SEQ_W-1:0]      push_stamp,
-  output logic                  full,
+    // Entry
+    input  logic                  push,
+    input  logic [ TLP_HDR_W-1:0] push_hdr,
+    input  logic [          31:0] push_data,
+    input  logic [TLP_KEEP_W-1:0] push_keep,
+    input  logic [     SEQ_W-1:0] push_stamp,
+    output logic                  full,
 
-  // Posted TLPs granted so far
-  input  logic [SEQ_W-1:0]      p_granted,
+    // Posted TLPs granted so far
+    input logic [SEQ_W-1:0] p_granted,
 
-  // Head
-  output logic                  head_valid,
-  output logic                  head_eligible,
-  output logic [TLP_HDR_W-1:0]  head_hdr,
-  output logic [31:0]           head_data,
-  output logic [TLP_KEEP_W-1:0] head_keep,
-  input  logic                  pop,
+    // Head
+    output logic                  head_valid,
+    output logic                  head_eligible,
+    output logic [ TLP_HDR_W-1:0] head_hdr,
+    output logic [          31:0] head_data,
+    output logic [TLP_KEEP_W-1:0] head_keep,
+    input  logic                  pop,
 
-  output logic [CNT_W-1:0]      count
+    output logic [CNT_W-1:0] count
 );
 
-  logic [TLP_HDR_W-1:0]  hdr_mem   [NPQ_DEPTH];
-  logic [31:0]           data_mem  [NPQ_DEPTH];
-  logic [TLP_KEEP_W-1:0] keep_mem  [NPQ_DEPTH];
-  logic [SEQ_W-1:0]      stamp_mem [NPQ_DEPTH];
-  logic [NPQ_DEPTH-1:0]  met;
-  logic [PTR_W-1:0]      wr_ptr;
-  logic [PTR_W-1:0]      rd_ptr;
+  logic [ TLP_HDR_W-1:0] hdr_mem  [NPQ_DEPTH];
+  logic [          31:0] data_mem [NPQ_DEPTH];
+  logic [TLP_KEEP_W-1:0] keep_mem [NPQ_DEPTH];
+  logic [     SEQ_W-1:0] stamp_mem[NPQ_DEPTH];
+  logic [ NPQ_DEPTH-1:0] met;
+  logic [     PTR_W-1:0] wr_ptr;
+  logic [     PTR_W-1:0] rd_ptr;
 
   assign full          = (count == FULL_COUNT);
   assign head_valid    = (count != '0);

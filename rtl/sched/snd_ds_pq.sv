@@ -6,37 +6,37 @@
 module snd_ds_pq
   import snd_pkg::*;
 #(
-  localparam int LINE_W  = $clog2(PQ_DATA_LINES),
-  localparam int LPTR_W  = LINE_W + 1,
-  localparam int BEATS_W = LINE_W + 1,
-  localparam logic [LPTR_W-1:0]  ALL_LINES = LPTR_W'(PQ_DATA_LINES),
-  localparam logic [BEATS_W-1:0] ONE_BEAT  = BEATS_W'(1'b1)
+    localparam int                 LINE_W    = $clog2(PQ_DATA_LINES),
+    localparam int                 LPTR_W    = LINE_W + 1,
+    localparam int                 BEATS_W   = LINE_W + 1,
+    localparam logic [ LPTR_W-1:0] ALL_LINES = LPTR_W'(PQ_DATA_LINES),
+    localparam logic [BEATS_W-1:0] ONE_BEAT  = BEATS_W'(1'b1)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                  active,
-  input  logic                  flush,
+    input logic active,
+    input logic flush,
 
-  snd_tlp_if.dst                p_req,
+    snd_tlp_if.dst p_req,
 
-  // Head descriptor, first line ready in the prefetch buffer
-  output logic                  head_valid,
-  output logic [TLP_HDR_W-1:0]  head_hdr,
-  input  logic                  take,
+    // Head descriptor, first line ready in the prefetch buffer
+    output logic                 head_valid,
+    output logic [TLP_HDR_W-1:0] head_hdr,
+    input  logic                 take,
 
-  // Line stream toward the TX output register
-  output logic                  line_valid,
-  output logic                  line_eop,
-  output logic [TLP_KEEP_W-1:0] line_keep,
-  output logic [TLP_DATA_W-1:0] line_data,
-  input  logic                  line_pop,
+    // Line stream toward the TX output register
+    output logic                  line_valid,
+    output logic                  line_eop,
+    output logic [TLP_KEEP_W-1:0] line_keep,
+    output logic [TLP_DATA_W-1:0] line_data,
+    input  logic                  line_pop,
 
-  // Events and status
-  output logic                  commit,
-  output logic                  discard,
-  output logic                  waiting,
-  output logic                  empty
+    // Events and status
+    output logic commit,
+    output logic discard,
+    output logic waiting,
+    output logic empty
 );
 
   localparam int DESC_W = TLP_HDR_W + BEATS_W + TLP_KEEP_W;
@@ -55,14 +55,14 @@ module snd_ds_pq
   // ===========================================================================
   logic                  asm_busy;
   logic                  asm_drop;
-  logic [TLP_HDR_W-1:0]  asm_hdr;
-  logic [BEATS_W-1:0]    asm_beats;
-  logic [LPTR_W-1:0]     wr_line;
-  logic [LPTR_W-1:0]     commit_line;
-  logic [LPTR_W-1:0]     rd_line;
-  logic [LPTR_W-1:0]     lines_used;
-  logic [LPTR_W-1:0]     lines_avail;
-  logic [DCNT_W-1:0]     desc_count;
+  logic  [TLP_HDR_W-1:0] asm_hdr;
+  logic  [  BEATS_W-1:0] asm_beats;
+  logic  [   LPTR_W-1:0] wr_line;
+  logic  [   LPTR_W-1:0] commit_line;
+  logic  [   LPTR_W-1:0] rd_line;
+  logic  [   LPTR_W-1:0] lines_used;
+  logic  [   LPTR_W-1:0] lines_avail;
+  logic  [   DCNT_W-1:0] desc_count;
   logic                  desc_in_ready;
   logic                  space_ok;
   logic                  drop_now;
@@ -70,16 +70,16 @@ module snd_ds_pq
   logic                  write;
   desc_t                 desc_in;
 
-  assign lines_used  = wr_line - rd_line;
-  assign lines_avail = commit_line - rd_line;
-  assign space_ok    = desc_in_ready && (lines_used != ALL_LINES);
+  assign lines_used        = wr_line - rd_line;
+  assign lines_avail       = commit_line - rd_line;
+  assign space_ok          = desc_in_ready && (lines_used != ALL_LINES);
 
   // A TLP that meets a flush or an inactive port is taken and dropped whole
-  assign drop_now    = flush || !active || asm_drop;
-  assign p_req.ready = rst_n && (space_ok || drop_now);
-  assign beat        = p_req.valid && p_req.ready;
-  assign write       = beat && !drop_now;
-  assign commit      = write && p_req.eop;
+  assign drop_now          = flush || !active || asm_drop;
+  assign p_req.ready       = rst_n && (space_ok || drop_now);
+  assign beat              = p_req.valid && p_req.ready;
+  assign write             = beat && !drop_now;
+  assign commit            = write && p_req.eop;
 
   assign desc_in.hdr       = p_req.sop ? p_req.hdr : asm_hdr;
   assign desc_in.beats     = p_req.sop ? ONE_BEAT : asm_beats + 1'b1;
@@ -126,42 +126,42 @@ module snd_ds_pq
   // ===========================================================================
   // Descriptors
   // ===========================================================================
-  desc_t              desc_head;
-  logic               desc_valid;
-  logic               desc_pop;
-  logic [DCNT_W-1:0]  disc_pending;
-  logic [BEATS_W-1:0] disc_left;
-  logic [BEATS_W-1:0] cur_left;
-  logic [TLP_KEEP_W-1:0] cur_keep;
-  logic               disc_pop;
-  logic               pbuf_pop;
+  desc_t                  desc_head;
+  logic                   desc_valid;
+  logic                   desc_pop;
+  logic  [    DCNT_W-1:0] disc_pending;
+  logic  [   BEATS_W-1:0] disc_left;
+  logic  [   BEATS_W-1:0] cur_left;
+  logic  [TLP_KEEP_W-1:0] cur_keep;
+  logic                   disc_pop;
+  logic                   pbuf_pop;
 
   snd_fifo #(
-    .WIDTH (DESC_W),
-    .DEPTH (PQ_DEPTH)
+      .WIDTH(DESC_W),
+      .DEPTH(PQ_DEPTH)
   ) u_desc_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (1'b0),
-    .in_valid  (commit),
-    .in_ready  (desc_in_ready),
-    .in_data   (desc_in),
-    .out_valid (desc_valid),
-    .out_ready (desc_pop),
-    .out_data  (desc_head),
-    .count     (desc_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (commit),
+      .in_ready (desc_in_ready),
+      .in_data  (desc_in),
+      .out_valid(desc_valid),
+      .out_ready(desc_pop),
+      .out_data (desc_head),
+      .count    (desc_count)
   );
 
   // Discarded descriptors leave in order once the TLP on TX has its lines
-  assign discard  = (disc_pending != '0) && (disc_left == '0) && (cur_left == '0) && desc_valid;
+  assign discard = (disc_pending != '0) && (disc_left == '0) && (cur_left == '0) && desc_valid;
   assign desc_pop = take || discard;
   assign disc_pop = (disc_left != '0) && line_valid;
   assign pbuf_pop = line_pop || disc_pop;
 
   assign head_valid = desc_valid && (disc_pending == '0) && (disc_left == '0) && (cur_left == '0) &&
                       line_valid;
-  assign head_hdr   = desc_head.hdr;
-  assign waiting    = desc_valid && (disc_pending == '0) && (disc_left == '0);
+  assign head_hdr = desc_head.hdr;
+  assign waiting = desc_valid && (disc_pending == '0) && (disc_left == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,24 +212,24 @@ module snd_ds_pq
   logic                  rd_issue;
   logic                  rd_pending;
   logic [TLP_DATA_W-1:0] rd_data;
-  logic [TLP_DATA_W-1:0] pbuf_data [PBUF_DEPTH];
+  logic [TLP_DATA_W-1:0] pbuf_data  [PBUF_DEPTH];
   logic                  pbuf_wr;
   logic                  pbuf_rd;
-  logic [PCNT_W-1:0]     pbuf_count;
-  logic [PCNT_W-1:0]     pbuf_fill;
+  logic [    PCNT_W-1:0] pbuf_count;
+  logic [    PCNT_W-1:0] pbuf_fill;
 
   snd_ram_2p #(
-    .DEPTH (PQ_DATA_LINES),
-    .WIDTH (TLP_DATA_W)
+      .DEPTH(PQ_DATA_LINES),
+      .WIDTH(TLP_DATA_W)
   ) u_data_ram (
-    .clk     (clk),
-    .wr_en   (write),
-    .wr_addr (wr_line[LINE_W-1:0]),
-    .wr_mask ('1),
-    .wr_data (p_req.data),
-    .rd_en   (rd_issue),
-    .rd_addr (rd_line[LINE_W-1:0]),
-    .rd_data (rd_data)
+      .clk    (clk),
+      .wr_en  (write),
+      .wr_addr(wr_line[LINE_W-1:0]),
+      .wr_mask('1),
+      .wr_data(p_req.data),
+      .rd_en  (rd_issue),
+      .rd_addr(rd_line[LINE_W-1:0]),
+      .rd_data(rd_data)
   );
 
   // Only committed lines are read, so a line is never read in its write
@@ -266,7 +266,7 @@ module snd_ds_pq
   end
 
   assign line_valid = (pbuf_count != '0);
-  assign line_data  = pbuf_data[pbuf_rd];
+  assign line_data = pbuf_data[pbuf_rd];
 
   assign empty = (desc_count == '0) && !asm_busy && (cur_left == '0) && (disc_left == '0) &&
                  (pbuf_count == '0) && !rd_pending && (wr_line == rd_line);

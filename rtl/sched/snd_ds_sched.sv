@@ -6,41 +6,41 @@
 module snd_ds_sched
   import snd_pkg::*;
 #(
-  parameter int PORT = 0
+    parameter int PORT = 0
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  snd_cfg_if.unit              cfg,
-  snd_ctl_if.unit              ctl,
+    snd_cfg_if.unit cfg,
+    snd_ctl_if.unit ctl,
 
-  // Request and completion sources
-  snd_tlp_if.dst               p_req,
-  snd_tlp_if.dst               np_req,
-  snd_tlp_if.dst               cpl,
+    // Request and completion sources
+    snd_tlp_if.dst p_req,
+    snd_tlp_if.dst np_req,
+    snd_tlp_if.dst cpl,
 
-  // Transmit stream
-  snd_tlp_if.src               tx,
+    // Transmit stream
+    snd_tlp_if.src tx,
 
-  // Partner credit limits
-  input  logic [FC_TYPES-1:0]  fc_inf,
-  input  logic [FC_HDR_W-1:0]  fc_ph_limit,
-  input  logic [FC_DATA_W-1:0] fc_pd_limit,
-  input  logic [FC_HDR_W-1:0]  fc_nph_limit,
-  input  logic [FC_DATA_W-1:0] fc_npd_limit,
-  input  logic [FC_HDR_W-1:0]  fc_cplh_limit,
-  input  logic [FC_DATA_W-1:0] fc_cpld_limit,
+    // Partner credit limits
+    input logic [ FC_TYPES-1:0] fc_inf,
+    input logic [ FC_HDR_W-1:0] fc_ph_limit,
+    input logic [FC_DATA_W-1:0] fc_pd_limit,
+    input logic [ FC_HDR_W-1:0] fc_nph_limit,
+    input logic [FC_DATA_W-1:0] fc_npd_limit,
+    input logic [ FC_HDR_W-1:0] fc_cplh_limit,
+    input logic [FC_DATA_W-1:0] fc_cpld_limit,
 
-  snd_txnp_if.src              txnp,
-  snd_err_if.src               err,
-  output logic                 idle
+           snd_txnp_if.src txnp,
+           snd_err_if.src  err,
+    output logic           idle
 );
 
   // Arbiter slots
-  localparam int SRC_P   = 0;
-  localparam int SRC_NP  = 1;
+  localparam int SRC_P = 0;
+  localparam int SRC_NP = 1;
   localparam int SRC_CPL = 2;
-  localparam int SRCS    = 3;
+  localparam int SRCS = 3;
 
   typedef enum logic [1:0] {
     CUR_NONE = 2'd0,
@@ -81,7 +81,7 @@ module snd_ds_sched
   // Posted queue
   // ===========================================================================
   logic                  p_head_valid;
-  logic [TLP_HDR_W-1:0]  p_head_hdr;
+  logic [ TLP_HDR_W-1:0] p_head_hdr;
   logic                  p_take;
   logic                  p_line_valid;
   logic                  p_line_eop;
@@ -92,27 +92,27 @@ module snd_ds_sched
   logic                  p_discard;
   logic                  p_waiting;
   logic                  p_empty;
-  logic [SEQ_W-1:0]      p_enq;
-  logic [SEQ_W-1:0]      p_granted;
+  logic [     SEQ_W-1:0] p_enq;
+  logic [     SEQ_W-1:0] p_granted;
 
   snd_ds_pq u_pq (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .active     (ctl.active),
-    .flush      (ctl.flush),
-    .p_req      (p_req),
-    .head_valid (p_head_valid),
-    .head_hdr   (p_head_hdr),
-    .take       (p_take),
-    .line_valid (p_line_valid),
-    .line_eop   (p_line_eop),
-    .line_keep  (p_line_keep),
-    .line_data  (p_line_data),
-    .line_pop   (p_line_pop),
-    .commit     (p_commit),
-    .discard    (p_discard),
-    .waiting    (p_waiting),
-    .empty      (p_empty)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .active    (ctl.active),
+      .flush     (ctl.flush),
+      .p_req     (p_req),
+      .head_valid(p_head_valid),
+      .head_hdr  (p_head_hdr),
+      .take      (p_take),
+      .line_valid(p_line_valid),
+      .line_eop  (p_line_eop),
+      .line_keep (p_line_keep),
+      .line_data (p_line_data),
+      .line_pop  (p_line_pop),
+      .commit    (p_commit),
+      .discard   (p_discard),
+      .waiting   (p_waiting),
+      .empty     (p_empty)
   );
 
   // Enqueue and grant counts, discarded TLPs count as granted
@@ -136,11 +136,11 @@ module snd_ds_sched
   logic                  np_drop;
   logic                  np_head_valid;
   logic                  np_head_eligible;
-  logic [TLP_HDR_W-1:0]  np_head_hdr;
-  logic [31:0]           np_head_data;
+  logic [ TLP_HDR_W-1:0] np_head_hdr;
+  logic [          31:0] np_head_data;
   logic [TLP_KEEP_W-1:0] np_head_keep;
   logic                  np_take;
-  logic [NP_CNT_W-1:0]   np_count;
+  logic [  NP_CNT_W-1:0] np_count;
 
   // Requests that meet a flush or an inactive port are taken and dropped
   assign np_drop      = ctl.flush || !ctl.active;
@@ -148,23 +148,23 @@ module snd_ds_sched
   assign np_push      = np_req.valid && np_req.ready && !np_drop;
 
   snd_ds_npq u_npq (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .clear         (ctl.flush),
-    .push          (np_push),
-    .push_hdr      (np_req.hdr),
-    .push_data     (np_req.data[31:0]),
-    .push_keep     (np_req.keep),
-    .push_stamp    (p_enq),
-    .full          (np_full),
-    .p_granted     (p_granted),
-    .head_valid    (np_head_valid),
-    .head_eligible (np_head_eligible),
-    .head_hdr      (np_head_hdr),
-    .head_data     (np_head_data),
-    .head_keep     (np_head_keep),
-    .pop           (np_take),
-    .count         (np_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctl.flush),
+      .push         (np_push),
+      .push_hdr     (np_req.hdr),
+      .push_data    (np_req.data[31:0]),
+      .push_keep    (np_req.keep),
+      .push_stamp   (p_enq),
+      .full         (np_full),
+      .p_granted    (p_granted),
+      .head_valid   (np_head_valid),
+      .head_eligible(np_head_eligible),
+      .head_hdr     (np_head_hdr),
+      .head_data    (np_head_data),
+      .head_keep    (np_head_keep),
+      .pop          (np_take),
+      .count        (np_count)
   );
 
   // ===========================================================================
@@ -210,11 +210,11 @@ module snd_ds_sched
   // ===========================================================================
   // Credit check
   // ===========================================================================
-  logic [FC_HDR_W-1:0]  ph_used;
+  logic [ FC_HDR_W-1:0] ph_used;
   logic [FC_DATA_W-1:0] pd_used;
-  logic [FC_HDR_W-1:0]  nph_used;
+  logic [ FC_HDR_W-1:0] nph_used;
   logic [FC_DATA_W-1:0] npd_used;
-  logic [FC_HDR_W-1:0]  cplh_used;
+  logic [ FC_HDR_W-1:0] cplh_used;
   logic [FC_DATA_W-1:0] cpld_used;
   logic [FC_DATA_W-1:0] p_need;
   logic [FC_DATA_W-1:0] np_need;
@@ -230,52 +230,64 @@ module snd_ds_sched
   assign np_need  = data_credits(np_head_hdr);
   assign cpl_need = data_credits(cpl.hdr);
 
-  snd_fc_check #(.W(FC_HDR_W)) u_ph_check (
-    .infinite (fc_inf[FC_PH]),
-    .limit    (fc_ph_limit),
-    .consumed (ph_used),
-    .needed   (FC_HDR_W'(1)),
-    .ok       (ph_ok)
+  snd_fc_check #(
+      .W(FC_HDR_W)
+  ) u_ph_check (
+      .infinite(fc_inf[FC_PH]),
+      .limit   (fc_ph_limit),
+      .consumed(ph_used),
+      .needed  (FC_HDR_W'(1)),
+      .ok      (ph_ok)
   );
 
-  snd_fc_check #(.W(FC_DATA_W)) u_pd_check (
-    .infinite (fc_inf[FC_PD]),
-    .limit    (fc_pd_limit),
-    .consumed (pd_used),
-    .needed   (p_need),
-    .ok       (pd_ok)
+  snd_fc_check #(
+      .W(FC_DATA_W)
+  ) u_pd_check (
+      .infinite(fc_inf[FC_PD]),
+      .limit   (fc_pd_limit),
+      .consumed(pd_used),
+      .needed  (p_need),
+      .ok      (pd_ok)
   );
 
-  snd_fc_check #(.W(FC_HDR_W)) u_nph_check (
-    .infinite (fc_inf[FC_NPH]),
-    .limit    (fc_nph_limit),
-    .consumed (nph_used),
-    .needed   (FC_HDR_W'(1)),
-    .ok       (nph_ok)
+  snd_fc_check #(
+      .W(FC_HDR_W)
+  ) u_nph_check (
+      .infinite(fc_inf[FC_NPH]),
+      .limit   (fc_nph_limit),
+      .consumed(nph_used),
+      .needed  (FC_HDR_W'(1)),
+      .ok      (nph_ok)
   );
 
-  snd_fc_check #(.W(FC_DATA_W)) u_npd_check (
-    .infinite (fc_inf[FC_NPD]),
-    .limit    (fc_npd_limit),
-    .consumed (npd_used),
-    .needed   (np_need),
-    .ok       (npd_ok)
+  snd_fc_check #(
+      .W(FC_DATA_W)
+  ) u_npd_check (
+      .infinite(fc_inf[FC_NPD]),
+      .limit   (fc_npd_limit),
+      .consumed(npd_used),
+      .needed  (np_need),
+      .ok      (npd_ok)
   );
 
-  snd_fc_check #(.W(FC_HDR_W)) u_cplh_check (
-    .infinite (fc_inf[FC_CPLH]),
-    .limit    (fc_cplh_limit),
-    .consumed (cplh_used),
-    .needed   (FC_HDR_W'(1)),
-    .ok       (cplh_ok)
+  snd_fc_check #(
+      .W(FC_HDR_W)
+  ) u_cplh_check (
+      .infinite(fc_inf[FC_CPLH]),
+      .limit   (fc_cplh_limit),
+      .consumed(cplh_used),
+      .needed  (FC_HDR_W'(1)),
+      .ok      (cplh_ok)
   );
 
-  snd_fc_check #(.W(FC_DATA_W)) u_cpld_check (
-    .infinite (fc_inf[FC_CPLD]),
-    .limit    (fc_cpld_limit),
-    .consumed (cpld_used),
-    .needed   (cpl_need),
-    .ok       (cpld_ok)
+  snd_fc_check #(
+      .W(FC_DATA_W)
+  ) u_cpld_check (
+      .infinite(fc_inf[FC_CPLD]),
+      .limit   (fc_cpld_limit),
+      .consumed(cpld_used),
+      .needed  (cpl_need),
+      .ok      (cpld_ok)
   );
 
   // Consumed counters restart with the partner's limits at link up
@@ -315,17 +327,17 @@ module snd_ds_sched
 
   // A new TLP starts once the last one has loaded its eop beat, and not in
   // the cycle the consumed counters restart
-  assign out_load = !out_valid_q || tx.ready;
-  assign grant_ok = (cur_q == CUR_NONE) && out_load && ctl.active && !ctl.flush && link_up_q;
+  assign out_load     = !out_valid_q || tx.ready;
+  assign grant_ok     = (cur_q == CUR_NONE) && out_load && ctl.active && !ctl.flush && link_up_q;
 
   snd_rr_arb #(
-    .N (SRCS)
+      .N(SRCS)
   ) u_arb (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req     (req),
-    .advance (grant_ok),
-    .grant   (grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (req),
+      .advance(grant_ok),
+      .grant  (grant)
   );
 
   assign p_take   = grant_ok && grant[SRC_P];
@@ -341,13 +353,13 @@ module snd_ds_sched
   logic                  load_sop;
   logic                  load_eop;
   logic                  load_np;
-  logic [TLP_HDR_W-1:0]  load_hdr;
+  logic [ TLP_HDR_W-1:0] load_hdr;
   logic [TLP_DATA_W-1:0] load_data;
   logic [TLP_KEEP_W-1:0] load_keep;
   logic                  out_sop_q;
   logic                  out_eop_q;
   logic                  out_np_q;
-  logic [TLP_HDR_W-1:0]  out_hdr_q;
+  logic [ TLP_HDR_W-1:0] out_hdr_q;
   logic [TLP_DATA_W-1:0] out_data_q;
   logic [TLP_KEEP_W-1:0] out_keep_q;
 
@@ -360,7 +372,7 @@ module snd_ds_sched
   logic cpl_sink;
   logic cpl_sink_q;
 
-  assign cpl.ready  = cpl_take || cont_cpl || cpl_sink;
+  assign cpl.ready = cpl_take || cont_cpl || cpl_sink;
   assign cpl_sink = (cur_q != CUR_CPL)
                  && (cpl_sink_q || (cpl.valid && cpl.sop && (ctl.flush || !ctl.active)));
 
@@ -392,20 +404,20 @@ module snd_ds_sched
       load_sop  = 1'b1;
       load_np   = 1'b1;
       load_hdr  = np_head_hdr;
-      load_data = {{(TLP_DATA_W - 32){1'b0}}, np_head_data};
+      load_data = {{(TLP_DATA_W - 32) {1'b0}}, np_head_data};
       load_keep = np_head_keep;
     end else if (cpl_take) begin
-      load      = 1'b1;
-      load_sop  = 1'b1;
-      load_eop  = cpl.eop;
+      load     = 1'b1;
+      load_sop = 1'b1;
+      load_eop = cpl.eop;
     end else if (cont_p) begin
       load      = p_line_valid;
       load_eop  = p_line_eop;
       load_data = p_line_data;
       load_keep = p_line_keep;
     end else if (cont_cpl) begin
-      load      = cpl.valid;
-      load_eop  = cpl.eop;
+      load     = cpl.valid;
+      load_eop = cpl.eop;
     end
   end
 
@@ -442,12 +454,12 @@ module snd_ds_sched
     end
   end
 
-  assign tx.valid = out_valid_q;
-  assign tx.sop   = out_sop_q;
-  assign tx.eop   = out_eop_q;
-  assign tx.hdr   = out_hdr_q;
-  assign tx.data  = out_data_q;
-  assign tx.keep  = out_keep_q;
+  assign tx.valid   = out_valid_q;
+  assign tx.sop     = out_sop_q;
+  assign tx.eop     = out_eop_q;
+  assign tx.hdr     = out_hdr_q;
+  assign tx.data    = out_data_q;
+  assign tx.keep    = out_keep_q;
 
   // Tracker timer start
   assign txnp.valid = out_valid_q && out_np_q && tx.ready;
@@ -460,33 +472,33 @@ module snd_ds_sched
   logic            stall_q;
 
   snd_ds_stall u_p_stall (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .tick    (cfg.tick),
-    .limit   (cfg.port[PORT].cto_us),
-    .waiting (p_waiting && ctl.active),
-    .granted (p_take),
-    .stall   (stall[SRC_P])
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tick   (cfg.tick),
+      .limit  (cfg.port[PORT].cto_us),
+      .waiting(p_waiting && ctl.active),
+      .granted(p_take),
+      .stall  (stall[SRC_P])
   );
 
   snd_ds_stall u_np_stall (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .tick    (cfg.tick),
-    .limit   (cfg.port[PORT].cto_us),
-    .waiting (np_head_valid && ctl.active),
-    .granted (np_take),
-    .stall   (stall[SRC_NP])
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tick   (cfg.tick),
+      .limit  (cfg.port[PORT].cto_us),
+      .waiting(np_head_valid && ctl.active),
+      .granted(np_take),
+      .stall  (stall[SRC_NP])
   );
 
   snd_ds_stall u_cpl_stall (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .tick    (cfg.tick),
-    .limit   (cfg.port[PORT].cto_us),
-    .waiting (cpl_head && ctl.active),
-    .granted (cpl_take),
-    .stall   (stall[SRC_CPL])
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tick   (cfg.tick),
+      .limit  (cfg.port[PORT].cto_us),
+      .waiting(cpl_head && ctl.active),
+      .granted(cpl_take),
+      .stall  (stall[SRC_CPL])
   );
 
   always_ff @(posedge clk) begin
@@ -507,6 +519,6 @@ module snd_ds_sched
   // ===========================================================================
   // Status
   // ===========================================================================
-  assign idle = p_empty && (np_count == '0) && !cpl.valid && (cur_q == CUR_NONE) && !out_valid_q;
+  assign idle          = p_empty && (np_count == '0) && !cpl.valid && (cur_q == CUR_NONE) && !out_valid_q;
 
 endmodule

@@ -6,85 +6,85 @@
 module snd_ds_sched_chk
   import snd_pkg::*;
 #(
-  localparam int OWED_W = 6,
-  localparam int SH_DEPTH = 2 * NPQ_DEPTH,
-  localparam int SH_PTR_W = $clog2(SH_DEPTH),
-  localparam int SH_CNT_W = $clog2(SH_DEPTH + 1),
-  localparam logic [4:0] MAX_P_BEATS = 5'd16,
-  localparam logic [SH_CNT_W-1:0] NPQ_FULL = SH_CNT_W'(NPQ_DEPTH),
-  localparam logic [6:0] ALL_LINES = 7'(PQ_DATA_LINES)
+    localparam int                  OWED_W      = 6,
+    localparam int                  SH_DEPTH    = 2 * NPQ_DEPTH,
+    localparam int                  SH_PTR_W    = $clog2(SH_DEPTH),
+    localparam int                  SH_CNT_W    = $clog2(SH_DEPTH + 1),
+    localparam logic [         4:0] MAX_P_BEATS = 5'd16,
+    localparam logic [SH_CNT_W-1:0] NPQ_FULL    = SH_CNT_W'(NPQ_DEPTH),
+    localparam logic [         6:0] ALL_LINES   = 7'(PQ_DATA_LINES)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                  active,
-  input  logic                  flush,
-  input  logic                  link_up,
-  input  logic                  ro_en,
+    input logic active,
+    input logic flush,
+    input logic link_up,
+    input logic ro_en,
 
-  // Transmit stream
-  input  logic                  tx_valid,
-  input  logic                  tx_ready,
-  input  logic                  tx_sop,
-  input  logic                  tx_eop,
-  input  logic [TLP_HDR_W-1:0]  tx_hdr,
-  input  logic [TLP_DATA_W-1:0] tx_data,
-  input  logic [TLP_KEEP_W-1:0] tx_keep,
+    // Transmit stream
+    input logic                  tx_valid,
+    input logic                  tx_ready,
+    input logic                  tx_sop,
+    input logic                  tx_eop,
+    input logic [ TLP_HDR_W-1:0] tx_hdr,
+    input logic [TLP_DATA_W-1:0] tx_data,
+    input logic [TLP_KEEP_W-1:0] tx_keep,
 
-  // Posted requests
-  input  logic                  p_valid,
-  input  logic                  p_ready,
-  input  logic                  p_sop,
-  input  logic                  p_eop,
-  input  logic [TLP_HDR_W-1:0]  p_hdr,
-  input  logic [TLP_DATA_W-1:0] p_data,
-  input  logic [TLP_KEEP_W-1:0] p_keep,
+    // Posted requests
+    input logic                  p_valid,
+    input logic                  p_ready,
+    input logic                  p_sop,
+    input logic                  p_eop,
+    input logic [ TLP_HDR_W-1:0] p_hdr,
+    input logic [TLP_DATA_W-1:0] p_data,
+    input logic [TLP_KEEP_W-1:0] p_keep,
 
-  // Non-posted requests
-  input  logic                  np_valid,
-  input  logic                  np_ready,
-  input  logic                  np_sop,
-  input  logic                  np_eop,
-  input  logic [TLP_HDR_W-1:0]  np_hdr,
-  input  logic [TLP_DATA_W-1:0] np_data,
-  input  logic [TLP_KEEP_W-1:0] np_keep,
+    // Non-posted requests
+    input logic                  np_valid,
+    input logic                  np_ready,
+    input logic                  np_sop,
+    input logic                  np_eop,
+    input logic [ TLP_HDR_W-1:0] np_hdr,
+    input logic [TLP_DATA_W-1:0] np_data,
+    input logic [TLP_KEEP_W-1:0] np_keep,
 
-  // Completions
-  input  logic                  cpl_valid,
-  input  logic                  cpl_ready,
-  input  logic                  cpl_sop,
-  input  logic                  cpl_eop,
-  input  logic [TLP_HDR_W-1:0]  cpl_hdr,
-  input  logic [TLP_DATA_W-1:0] cpl_data,
-  input  logic [TLP_KEEP_W-1:0] cpl_keep,
+    // Completions
+    input logic                  cpl_valid,
+    input logic                  cpl_ready,
+    input logic                  cpl_sop,
+    input logic                  cpl_eop,
+    input logic [ TLP_HDR_W-1:0] cpl_hdr,
+    input logic [TLP_DATA_W-1:0] cpl_data,
+    input logic [TLP_KEEP_W-1:0] cpl_keep,
 
-  // Partner credit limits
-  input  logic [FC_TYPES-1:0]   fc_inf,
-  input  logic [FC_HDR_W-1:0]   fc_ph_limit,
-  input  logic [FC_DATA_W-1:0]  fc_pd_limit,
-  input  logic [FC_HDR_W-1:0]   fc_nph_limit,
-  input  logic [FC_DATA_W-1:0]  fc_npd_limit,
-  input  logic [FC_HDR_W-1:0]   fc_cplh_limit,
-  input  logic [FC_DATA_W-1:0]  fc_cpld_limit,
+    // Partner credit limits
+    input logic [ FC_TYPES-1:0] fc_inf,
+    input logic [ FC_HDR_W-1:0] fc_ph_limit,
+    input logic [FC_DATA_W-1:0] fc_pd_limit,
+    input logic [ FC_HDR_W-1:0] fc_nph_limit,
+    input logic [FC_DATA_W-1:0] fc_npd_limit,
+    input logic [ FC_HDR_W-1:0] fc_cplh_limit,
+    input logic [FC_DATA_W-1:0] fc_cpld_limit,
 
-  input  logic                  txnp_valid,
-  input  logic [TAG_W-1:0]      txnp_tag,
+    input logic             txnp_valid,
+    input logic [TAG_W-1:0] txnp_tag,
 
-  // Internal queues
-  input  logic                  desc_push,
-  input  logic                  desc_push_ready,
-  input  logic                  desc_pop,
-  input  logic                  desc_valid,
-  input  logic                  pbuf_push,
-  input  logic                  pbuf_push_ready,
-  input  logic                  pbuf_pop,
-  input  logic                  pbuf_valid,
-  input  logic                  line_write,
-  input  logic [6:0]            lines_used,
-  input  logic                  npq_push,
-  input  logic                  npq_full,
-  input  logic                  npq_pop,
-  input  logic                  npq_valid
+    // Internal queues
+    input logic       desc_push,
+    input logic       desc_push_ready,
+    input logic       desc_pop,
+    input logic       desc_valid,
+    input logic       pbuf_push,
+    input logic       pbuf_push_ready,
+    input logic       pbuf_pop,
+    input logic       pbuf_valid,
+    input logic       line_write,
+    input logic [6:0] lines_used,
+    input logic       npq_push,
+    input logic       npq_full,
+    input logic       npq_pop,
+    input logic       npq_valid
 );
 
   // ===========================================================================
@@ -145,7 +145,7 @@ module snd_ds_sched_chk
   logic              p_busy;
   logic              p_bad;
   logic              p_enq;
-  logic [4:0]        p_beats;
+  logic [       4:0] p_beats;
   logic [OWED_W-1:0] p_owed;
 
   assign p_enq = p_hs && p_eop && !(flush || !active || (p_bad && !p_sop));
@@ -177,12 +177,12 @@ module snd_ds_sched_chk
   // Posted TLPs ahead of each queued NP
   // ===========================================================================
   // One more than the queue, for the NP held in the TX register
-  logic [OWED_W-1:0]   sh_ahead [SH_DEPTH];
+  logic [  OWED_W-1:0] sh_ahead    [SH_DEPTH];
   logic [SH_PTR_W-1:0] sh_rd;
   logic [SH_PTR_W-1:0] sh_wr;
   logic [SH_CNT_W-1:0] sh_count;
   logic                np_enq;
-  logic [OWED_W-1:0]   ahead_now;
+  logic [  OWED_W-1:0] ahead_now;
   logic                np_order_ok;
 
   assign np_enq      = np_hs && active && !flush;
@@ -232,12 +232,12 @@ module snd_ds_sched_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cin_valid  <= 1'b0;
-      cin_ahead  <= '0;
-      cout_valid <= 1'b0;
-      cout_ahead <= '0;
+      cin_valid    <= 1'b0;
+      cin_ahead    <= '0;
+      cout_valid   <= 1'b0;
+      cout_ahead   <= '0;
       cout_relaxed <= 1'b0;
-      cpl_in_tlp <= 1'b0;
+      cpl_in_tlp   <= 1'b0;
     end else begin
       if (cpl_hs) begin
         cpl_in_tlp <= !cpl_eop;
@@ -266,15 +266,15 @@ module snd_ds_sched_chk
   // ===========================================================================
   // Credits consumed on TX
   // ===========================================================================
-  logic [FC_HDR_W-1:0]  used_h [3];
-  logic [FC_DATA_W-1:0] used_d [3];
-  logic [1:0]           tx_class;
+  logic [ FC_HDR_W-1:0] used_h    [3];
+  logic [FC_DATA_W-1:0] used_d    [3];
+  logic [          1:0] tx_class;
   logic [FC_DATA_W-1:0] tx_need;
   logic                 link_up_q;
   logic                 credit_ok;
   logic                 h_ok;
   logic                 d_ok;
-  logic [FC_HDR_W-1:0]  lim_h;
+  logic [ FC_HDR_W-1:0] lim_h;
   logic [FC_DATA_W-1:0] lim_d;
   logic                 inf_h;
   logic                 inf_d;
@@ -344,77 +344,123 @@ module snd_ds_sched_chk
   // ===========================================================================
   // Handshakes
   // ===========================================================================
-  a_tx_hold : assert property (@(posedge clk) disable iff (!rst_n)
-    tx_valid && !tx_ready |=> tx_valid && $stable(tx_sop) && $stable(tx_eop) &&
-                              $stable(tx_data) && $stable(tx_keep) && (!tx_sop || $stable(tx_hdr)));
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_sop
+  ) && $stable(
+      tx_eop
+  ) && $stable(
+      tx_data
+  ) && $stable(
+      tx_keep
+  ) && (!tx_sop || $stable(
+      tx_hdr
+  )));
 
-  a_p_hold : assert property (@(posedge clk) disable iff (!rst_n)
-    p_valid && !p_ready |=> p_valid && $stable(p_sop) && $stable(p_eop) &&
-                            $stable(p_data) && $stable(p_keep) && (!p_sop || $stable(p_hdr)));
+  a_p_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) p_valid && !p_ready |=> p_valid && $stable(
+      p_sop
+  ) && $stable(
+      p_eop
+  ) && $stable(
+      p_data
+  ) && $stable(
+      p_keep
+  ) && (!p_sop || $stable(
+      p_hdr
+  )));
 
-  a_np_hold : assert property (@(posedge clk) disable iff (!rst_n)
-    np_valid && !np_ready |=> np_valid && $stable(np_hdr) && $stable(np_data) && $stable(np_keep));
+  a_np_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) np_valid && !np_ready |=> np_valid && $stable(
+      np_hdr
+  ) && $stable(
+      np_data
+  ) && $stable(
+      np_keep
+  ));
 
-  a_cpl_hold : assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid && !cpl_ready |=> cpl_valid && $stable(cpl_sop) && $stable(cpl_eop) &&
-                                $stable(cpl_data) && $stable(cpl_keep) && (!cpl_sop || $stable(cpl_hdr)));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_sop
+  ) && $stable(
+      cpl_eop
+  ) && $stable(
+      cpl_data
+  ) && $stable(
+      cpl_keep
+  ) && (!cpl_sop || $stable(
+      cpl_hdr
+  )));
 
   // Sources keep their framing
-  a_np_single : assert property (@(posedge clk) disable iff (!rst_n)
+  a_np_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
     np_valid |-> np_sop && np_eop && ((np_keep & 4'b1110) == '0));
 
-  a_p_sop : assert property (@(posedge clk) disable iff (!rst_n)
-    p_valid |-> p_sop == !p_busy);
+  a_p_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) p_valid |-> p_sop == !p_busy);
 
-  a_p_length : assert property (@(posedge clk) disable iff (!rst_n)
-    p_hs && !p_sop |-> p_beats < MAX_P_BEATS);
+  a_p_length :
+  assert property (@(posedge clk) disable iff (!rst_n) p_hs && !p_sop |-> p_beats < MAX_P_BEATS);
 
-  a_cpl_no_gap : assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_hs && !cpl_eop |=> cpl_valid);
+  a_cpl_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_hs && !cpl_eop |=> cpl_valid);
 
-  a_cpl_sop : assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid |-> cpl_sop == !cpl_in_tlp);
+  a_cpl_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_sop == !cpl_in_tlp);
 
   // ===========================================================================
   // TX framing
   // ===========================================================================
-  a_tx_no_gap : assert property (@(posedge clk) disable iff (!rst_n)
-    tx_hs && !tx_eop |=> tx_valid);
+  a_tx_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_hs && !tx_eop |=> tx_valid);
 
-  a_tx_sop : assert property (@(posedge clk) disable iff (!rst_n)
-    tx_valid |-> tx_sop == !tx_in_tlp);
+  a_tx_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_sop == !tx_in_tlp);
 
-  a_tx_inactive : assert property (@(posedge clk) disable iff (!rst_n)
+  a_tx_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !active && !(tx_valid && !tx_ready) |=> !(tx_valid && tx_sop));
 
-  a_txnp : assert property (@(posedge clk) disable iff (!rst_n)
-    txnp_valid == np_sent);
+  a_txnp :
+  assert property (@(posedge clk) disable iff (!rst_n) txnp_valid == np_sent);
 
-  a_txnp_tag : assert property (@(posedge clk) disable iff (!rst_n)
-    txnp_valid |-> txnp_tag == tx_hdr[DW1+8+:TAG_W]);
+  a_txnp_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) txnp_valid |-> txnp_tag == tx_hdr[DW1+8+:TAG_W]);
 
   // ===========================================================================
   // Queues
   // ===========================================================================
-  a_desc_over : assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_push_ready);
-  a_desc_under : assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid);
-  a_pbuf_over : assert property (@(posedge clk) disable iff (!rst_n) pbuf_push |-> pbuf_push_ready);
-  a_pbuf_under : assert property (@(posedge clk) disable iff (!rst_n) pbuf_pop |-> pbuf_valid);
-  a_line_over : assert property (@(posedge clk) disable iff (!rst_n) line_write |-> lines_used != ALL_LINES);
-  a_npq_over : assert property (@(posedge clk) disable iff (!rst_n) npq_push |-> !npq_full);
-  a_npq_under : assert property (@(posedge clk) disable iff (!rst_n) npq_pop |-> npq_valid);
-  a_shadow_over : assert property (@(posedge clk) disable iff (!rst_n)
-    np_enq |-> sh_count <= NPQ_FULL);
+  a_desc_over :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_push_ready);
+  a_desc_under :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid);
+  a_pbuf_over :
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_push |-> pbuf_push_ready);
+  a_pbuf_under :
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_pop |-> pbuf_valid);
+  a_line_over :
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> lines_used != ALL_LINES);
+  a_npq_over :
+  assert property (@(posedge clk) disable iff (!rst_n) npq_push |-> !npq_full);
+  a_npq_under :
+  assert property (@(posedge clk) disable iff (!rst_n) npq_pop |-> npq_valid);
+  a_shadow_over :
+  assert property (@(posedge clk) disable iff (!rst_n) np_enq |-> sh_count <= NPQ_FULL);
 
   // ===========================================================================
   // Ordering and credits
   // ===========================================================================
-  a_p_enqueued : assert property (@(posedge clk) disable iff (!rst_n) p_sent |-> p_owed != '0);
-  a_np_order : assert property (@(posedge clk) disable iff (!rst_n) np_sent |-> np_order_ok);
-  a_cpl_order : assert property (@(posedge clk) disable iff (!rst_n) cpl_sent |-> cpl_order_ok);
-  a_cpl_one : assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_hs && cpl_sop |-> !cout_valid || cpl_sent);
-  a_credit : assert property (@(posedge clk) disable iff (!rst_n) tx_sop_hs |-> credit_ok);
+  a_p_enqueued :
+  assert property (@(posedge clk) disable iff (!rst_n) p_sent |-> p_owed != '0);
+  a_np_order :
+  assert property (@(posedge clk) disable iff (!rst_n) np_sent |-> np_order_ok);
+  a_cpl_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_sent |-> cpl_order_ok);
+  a_cpl_one :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_hs && cpl_sop |-> !cout_valid || cpl_sent);
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_sop_hs |-> credit_ok);
 
 `else
   // ===========================================================================
@@ -422,23 +468,23 @@ module snd_ds_sched_chk
   // ===========================================================================
   // Sources behave as their interfaces require, the partner only raises its
   // limits, and the link state holds through the run.
-  localparam logic [FC_HDR_W-1:0]  HDR_STEP  = 8'd1;
+  localparam logic [FC_HDR_W-1:0] HDR_STEP = 8'd1;
   localparam logic [FC_DATA_W-1:0] DATA_STEP = 12'd16;
-  localparam logic [FC_DATA_W-1:0] NPD_STEP  = 12'd1;
+  localparam logic [FC_DATA_W-1:0] NPD_STEP = 12'd1;
 
   logic                 f_past;
   logic                 f_first = 1'b1;
-  logic [FC_HDR_W-1:0]  f_ph_prev;
+  logic [ FC_HDR_W-1:0] f_ph_prev;
   logic [FC_DATA_W-1:0] f_pd_prev;
-  logic [FC_HDR_W-1:0]  f_nph_prev;
+  logic [ FC_HDR_W-1:0] f_nph_prev;
   logic [FC_DATA_W-1:0] f_npd_prev;
-  logic [FC_HDR_W-1:0]  f_cplh_prev;
+  logic [ FC_HDR_W-1:0] f_cplh_prev;
   logic [FC_DATA_W-1:0] f_cpld_prev;
-  logic [FC_HDR_W-1:0]  f_ph_step;
+  logic [ FC_HDR_W-1:0] f_ph_step;
   logic [FC_DATA_W-1:0] f_pd_step;
-  logic [FC_HDR_W-1:0]  f_nph_step;
+  logic [ FC_HDR_W-1:0] f_nph_step;
   logic [FC_DATA_W-1:0] f_npd_step;
-  logic [FC_HDR_W-1:0]  f_cplh_step;
+  logic [ FC_HDR_W-1:0] f_cplh_step;
   logic [FC_DATA_W-1:0] f_cpld_step;
 
   always_ff @(posedge clk) begin
@@ -525,61 +571,61 @@ module snd_ds_sched_chk
 endmodule
 
 bind snd_ds_sched snd_ds_sched_chk u_chk (
-  .clk             (clk),
-  .rst_n           (rst_n),
-  .active          (ctl.active),
-  .flush           (ctl.flush),
-  .link_up         (ctl.link_up),
-  .ro_en           (cfg.port[PORT].ro_en),
-  .tx_valid        (tx.valid),
-  .tx_ready        (tx.ready),
-  .tx_sop          (tx.sop),
-  .tx_eop          (tx.eop),
-  .tx_hdr          (tx.hdr),
-  .tx_data         (tx.data),
-  .tx_keep         (tx.keep),
-  .p_valid         (p_req.valid),
-  .p_ready         (p_req.ready),
-  .p_sop           (p_req.sop),
-  .p_eop           (p_req.eop),
-  .p_hdr           (p_req.hdr),
-  .p_data          (p_req.data),
-  .p_keep          (p_req.keep),
-  .np_valid        (np_req.valid),
-  .np_ready        (np_req.ready),
-  .np_sop          (np_req.sop),
-  .np_eop          (np_req.eop),
-  .np_hdr          (np_req.hdr),
-  .np_data         (np_req.data),
-  .np_keep         (np_req.keep),
-  .cpl_valid       (cpl.valid),
-  .cpl_ready       (cpl.ready),
-  .cpl_sop         (cpl.sop),
-  .cpl_eop         (cpl.eop),
-  .cpl_hdr         (cpl.hdr),
-  .cpl_data        (cpl.data),
-  .cpl_keep        (cpl.keep),
-  .fc_inf          (fc_inf),
-  .fc_ph_limit     (fc_ph_limit),
-  .fc_pd_limit     (fc_pd_limit),
-  .fc_nph_limit    (fc_nph_limit),
-  .fc_npd_limit    (fc_npd_limit),
-  .fc_cplh_limit   (fc_cplh_limit),
-  .fc_cpld_limit   (fc_cpld_limit),
-  .txnp_valid      (txnp.valid),
-  .txnp_tag        (txnp.tag),
-  .desc_push       (u_pq.commit),
-  .desc_push_ready (u_pq.desc_in_ready),
-  .desc_pop        (u_pq.desc_pop),
-  .desc_valid      (u_pq.desc_valid),
-  .pbuf_push       (u_pq.rd_pending),
-  .pbuf_push_ready (u_pq.pbuf_count != 2'd2),
-  .pbuf_pop        (u_pq.pbuf_pop),
-  .pbuf_valid      (u_pq.line_valid),
-  .line_write      (u_pq.write),
-  .lines_used      (u_pq.lines_used),
-  .npq_push        (np_push),
-  .npq_full        (np_full),
-  .npq_pop         (np_take),
-  .npq_valid       (np_head_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .active         (ctl.active),
+    .flush          (ctl.flush),
+    .link_up        (ctl.link_up),
+    .ro_en          (cfg.port[PORT].ro_en),
+    .tx_valid       (tx.valid),
+    .tx_ready       (tx.ready),
+    .tx_sop         (tx.sop),
+    .tx_eop         (tx.eop),
+    .tx_hdr         (tx.hdr),
+    .tx_data        (tx.data),
+    .tx_keep        (tx.keep),
+    .p_valid        (p_req.valid),
+    .p_ready        (p_req.ready),
+    .p_sop          (p_req.sop),
+    .p_eop          (p_req.eop),
+    .p_hdr          (p_req.hdr),
+    .p_data         (p_req.data),
+    .p_keep         (p_req.keep),
+    .np_valid       (np_req.valid),
+    .np_ready       (np_req.ready),
+    .np_sop         (np_req.sop),
+    .np_eop         (np_req.eop),
+    .np_hdr         (np_req.hdr),
+    .np_data        (np_req.data),
+    .np_keep        (np_req.keep),
+    .cpl_valid      (cpl.valid),
+    .cpl_ready      (cpl.ready),
+    .cpl_sop        (cpl.sop),
+    .cpl_eop        (cpl.eop),
+    .cpl_hdr        (cpl.hdr),
+    .cpl_data       (cpl.data),
+    .cpl_keep       (cpl.keep),
+    .fc_inf         (fc_inf),
+    .fc_ph_limit    (fc_ph_limit),
+    .fc_pd_limit    (fc_pd_limit),
+    .fc_nph_limit   (fc_nph_limit),
+    .fc_npd_limit   (fc_npd_limit),
+    .fc_cplh_limit  (fc_cplh_limit),
+    .fc_cpld_limit  (fc_cpld_limit),
+    .txnp_valid     (txnp.valid),
+    .txnp_tag       (txnp.tag),
+    .desc_push      (u_pq.commit),
+    .desc_push_ready(u_pq.desc_in_ready),
+    .desc_pop       (u_pq.desc_pop),
+    .desc_valid     (u_pq.desc_valid),
+    .pbuf_push      (u_pq.rd_pending),
+    .pbuf_push_ready(u_pq.pbuf_count != 2'd2),
+    .pbuf_pop       (u_pq.pbuf_pop),
+    .pbuf_valid     (u_pq.line_valid),
+    .line_write     (u_pq.write),
+    .lines_used     (u_pq.lines_used),
+    .npq_push       (np_push),
+    .npq_full       (np_full),
+    .npq_pop        (np_take),
+    .npq_valid      (np_head_valid)
 );

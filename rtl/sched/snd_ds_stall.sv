@@ -6,15 +6,15 @@
 module snd_ds_stall
   import snd_pkg::*;
 (
-  input  logic             clk,
-  input  logic             rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic             tick,
-  input  logic [CTO_W-1:0] limit,
-  input  logic             waiting,
-  input  logic             granted,
+    input logic             tick,
+    input logic [CTO_W-1:0] limit,
+    input logic             waiting,
+    input logic             granted,
 
-  output logic             stall
+    output logic stall
 );
 
   logic [CTO_W-1:0] ticks;

@@ -6,28 +6,28 @@
 module snd_cpl_free_list
   import snd_pkg::*;
 (
-  input  logic                      clk,
-  input  logic                      rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Allocation from the head
-  input  logic                      pop,
-  output logic                      not_empty,
-  output logic [TAG_W-1:0]          head,
+    // Allocation from the head
+    input  logic             pop,
+    output logic             not_empty,
+    output logic [TAG_W-1:0] head,
 
-  // Values off the list, and those not yet allowed back
-  input  logic [NUM_TAG_VALUES-1:0] hold,
-  output logic [NUM_TAG_VALUES-1:0] held,
-  output logic [$clog2(NUM_TAG_VALUES+1)-1:0] count
+    // Values off the list, and those not yet allowed back
+    input  logic [          NUM_TAG_VALUES-1:0] hold,
+    output logic [          NUM_TAG_VALUES-1:0] held,
+    output logic [$clog2(NUM_TAG_VALUES+1)-1:0] count
 );
 
   localparam int COUNT_W = $clog2(NUM_TAG_VALUES + 1);
 
-  logic [TAG_W-1:0]          slot [NUM_TAG_VALUES];
-  logic [TAG_W-1:0]          rd_ptr;
-  logic [TAG_W-1:0]          wr_ptr;
+  logic [         TAG_W-1:0] slot      [NUM_TAG_VALUES];
+  logic [         TAG_W-1:0] rd_ptr;
+  logic [         TAG_W-1:0] wr_ptr;
   logic [NUM_TAG_VALUES-1:0] returning;
   logic                      push;
-  logic [TAG_W-1:0]          push_tag;
+  logic [         TAG_W-1:0] push_tag;
 
   assign not_empty = (count != '0);
   assign head      = slot[rd_ptr];

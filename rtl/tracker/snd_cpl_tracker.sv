@@ -6,37 +6,37 @@
 module snd_cpl_tracker
   import snd_pkg::*;
 #(
-  parameter int PORT = 0
+    parameter int PORT = 0
 ) (
-  input  logic      clk,
-  input  logic      rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  snd_cfg_if.unit   cfg,
-  snd_ctl_if.unit   ctl,
+    snd_cfg_if.unit cfg,
+    snd_ctl_if.unit ctl,
 
-  snd_tag_if.trk    tag,
-  snd_rxc_if.dst    rxc,
-  snd_txnp_if.dst   txnp,
-  snd_fence_if.dst  fence,
+    snd_tag_if.trk   tag,
+    snd_rxc_if.dst   rxc,
+    snd_txnp_if.dst  txnp,
+    snd_fence_if.dst fence,
 
-  snd_err_if.src    err,
-  output logic      idle
+           snd_err_if.src err,
+    output logic          idle
 );
 
-  localparam int TAGS     = NUM_TAG_VALUES;
-  localparam int COUNT_W  = $clog2(TAGS_IN_FLIGHT + 1);
-  localparam int FREE_W   = $clog2(TAGS + 1);
-  localparam int LEN_W    = 11;
-  localparam int BC_W     = 12;
-  localparam int BYTES_W  = 13;
-  localparam int LOWER_W  = 7;
+  localparam int TAGS = NUM_TAG_VALUES;
+  localparam int COUNT_W = $clog2(TAGS_IN_FLIGHT + 1);
+  localparam int FREE_W = $clog2(TAGS + 1);
+  localparam int LEN_W = 11;
+  localparam int BC_W = 12;
+  localparam int BYTES_W = 13;
+  localparam int LOWER_W = 7;
   localparam int DW_IDX_W = 11;
-  localparam int SPAN_W   = 7;
+  localparam int SPAN_W = 7;
 
-  localparam logic [MRD_BYTES_W-1:0] CFG_BYTES     = MRD_BYTES_W'(4);
-  localparam logic [COUNT_W-1:0]     MAX_IN_FLIGHT = COUNT_W'(TAGS_IN_FLIGHT);
-  localparam logic [DW_IDX_W-1:0]    BEAT_DWS      = DW_IDX_W'(TLP_KEEP_W);
-  localparam logic [31:0]            CRS_VID_DATA  = 32'hFFFF_0001;
+  localparam logic [MRD_BYTES_W-1:0] CFG_BYTES = MRD_BYTES_W'(4);
+  localparam logic [COUNT_W-1:0] MAX_IN_FLIGHT = COUNT_W'(TAGS_IN_FLIGHT);
+  localparam logic [DW_IDX_W-1:0] BEAT_DWS = DW_IDX_W'(TLP_KEEP_W);
+  localparam logic [31:0] CRS_VID_DATA = 32'hFFFF_0001;
 
   typedef logic [TAGS-1:0] tag_vec_t;
 
@@ -49,11 +49,11 @@ module snd_cpl_tracker
   // ===========================================================================
   // Port modes and tick count
   // ===========================================================================
-  logic [15:0]             req_id;
+  logic [            15:0] req_id;
   rcb_e                    rcb;
   logic                    crs_vis;
-  logic [CTO_W-1:0]        cto_us;
-  logic [SEQ_W-1:0]        retired;
+  logic [       CTO_W-1:0] cto_us;
+  logic [       SEQ_W-1:0] retired;
   logic [TICK_COUNT_W-1:0] tick_count;
   logic [TICK_COUNT_W-1:0] next_deadline;
 
@@ -76,50 +76,50 @@ module snd_cpl_tracker
   // Per-tag table
   // ===========================================================================
   // Request state, reset
-  tag_vec_t                inflight;
-  tag_vec_t                live;
-  tag_vec_t                timer_on;
-  tag_vec_t                quarantine;
-  tag_vec_t                flush_wait;
-  tag_vec_t                pend;
-  tag_vec_t                pend_met;
-  tag_vec_t                pend_last;
+  tag_vec_t                       inflight;
+  tag_vec_t                       live;
+  tag_vec_t                       timer_on;
+  tag_vec_t                       quarantine;
+  tag_vec_t                       flush_wait;
+  tag_vec_t                       pend;
+  tag_vec_t                       pend_met;
+  tag_vec_t                       pend_last;
 
   // Request fields, written at allocation
-  tag_vec_t                is_cfg;
-  tag_vec_t                is_write;
-  tag_vec_t                is_vid;
-  logic [RT_IDX_W-1:0]     entry       [TAGS];
-  logic [MRD_BYTES_W-1:0]  remain      [TAGS];
-  logic [LOWER_W-1:0]      lower       [TAGS];
-  logic [RING_LINE_W-1:0]  next_line   [TAGS];
-  logic [RING_LINE_W-1:0]  end_line    [TAGS];
-  logic [RING_LINE_W-1:0]  rel_from    [TAGS];
-  logic [TICK_COUNT_W-1:0] deadline    [TAGS];
-  rel_status_e             pend_status [TAGS];
-  logic [SEQ_W-1:0]        pend_stamp  [TAGS];
+  tag_vec_t                       is_cfg;
+  tag_vec_t                       is_write;
+  tag_vec_t                       is_vid;
+  logic        [    RT_IDX_W-1:0] entry           [TAGS];
+  logic        [ MRD_BYTES_W-1:0] remain          [TAGS];
+  logic        [     LOWER_W-1:0] lower           [TAGS];
+  logic        [ RING_LINE_W-1:0] next_line       [TAGS];
+  logic        [ RING_LINE_W-1:0] end_line        [TAGS];
+  logic        [ RING_LINE_W-1:0] rel_from        [TAGS];
+  logic        [TICK_COUNT_W-1:0] deadline        [TAGS];
+  rel_status_e                    pend_status     [TAGS];
+  logic        [       SEQ_W-1:0] pend_stamp      [TAGS];
 
   // Next state of the control bits
-  tag_vec_t                live_next;
-  tag_vec_t                inflight_next;
-  tag_vec_t                timer_next;
-  tag_vec_t                quarantine_next;
-  tag_vec_t                flush_wait_next;
-  tag_vec_t                pend_next;
+  tag_vec_t                       live_next;
+  tag_vec_t                       inflight_next;
+  tag_vec_t                       timer_next;
+  tag_vec_t                       quarantine_next;
+  tag_vec_t                       flush_wait_next;
+  tag_vec_t                       pend_next;
 
   // ===========================================================================
   // Allocation
   // ===========================================================================
-  logic                    free_not_empty;
-  logic [TAG_W-1:0]        free_head;
-  tag_vec_t                free_held;
-  logic [FREE_W-1:0]       free_count;
-  tag_vec_t                free_hold;
-  logic [COUNT_W-1:0]      inflight_count;
-  logic                    alloc_fire;
-  tag_vec_t                alloc_hit;
-  logic [SPAN_W-1:0]       alloc_span;
-  logic [RING_LINE_W-1:0]  alloc_end;
+  logic                           free_not_empty;
+  logic        [       TAG_W-1:0] free_head;
+  tag_vec_t                       free_held;
+  logic        [      FREE_W-1:0] free_count;
+  tag_vec_t                       free_hold;
+  logic        [     COUNT_W-1:0] inflight_count;
+  logic                           alloc_fire;
+  tag_vec_t                       alloc_hit;
+  logic        [      SPAN_W-1:0] alloc_span;
+  logic        [ RING_LINE_W-1:0] alloc_end;
 
   assign tag.alloc_ready = free_not_empty && (inflight_count < MAX_IN_FLIGHT);
   assign tag.alloc_tag   = free_head;
@@ -128,52 +128,52 @@ module snd_cpl_tracker
   assign free_hold       = inflight | quarantine | flush_wait;
 
   // Ring lines from the 16-byte aligned start to the last byte
-  assign alloc_span = SPAN_W'((11'(tag.alloc_lower[3:0]) + 11'(tag.alloc_bytes) + 11'd15) >> 4);
-  assign alloc_end  = tag.alloc_line + (tag.alloc_cfg ? RING_LINE_W'(1) : RING_LINE_W'(alloc_span));
+  assign alloc_span      = SPAN_W'((11'(tag.alloc_lower[3:0]) + 11'(tag.alloc_bytes) + 11'd15) >> 4);
+  assign alloc_end       = tag.alloc_line + (tag.alloc_cfg ? RING_LINE_W'(1) : RING_LINE_W'(alloc_span));
 
   snd_cpl_free_list u_free_list (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .pop       (alloc_fire),
-    .not_empty (free_not_empty),
-    .head      (free_head),
-    .hold      (free_hold),
-    .held      (free_held),
-    .count     (free_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pop      (alloc_fire),
+      .not_empty(free_not_empty),
+      .head     (free_head),
+      .hold     (free_hold),
+      .held     (free_held),
+      .count    (free_count)
   );
 
   // ===========================================================================
   // Header check and tag lookup on the first beat
   // ===========================================================================
-  logic                    beat;
-  logic                    sop_beat;
-  logic                    eop_beat;
-  logic [TAG_W-1:0]        sop_tag;
-  logic [7:0]              sop_tag_field;
-  fmt_type_t               sop_fmt_type;
-  logic [2:0]              sop_cpl_status;
-  logic [BC_W-1:0]         sop_bc;
-  logic [LOWER_W-1:0]      sop_la;
-  logic [LEN_W-1:0]        sop_len;
-  logic [BYTES_W-1:0]      sop_carried;
-  logic [BYTES_W-1:0]      sop_last_len;
-  logic                    sop_is_last;
-  logic                    sop_rcb_ok;
-  logic                    sop_size_ok;
-  logic                    sop_format_ok;
-  logic                    sop_expected;
-  logic                    sop_header_ok;
-  logic                    sop_finish;
-  rel_status_e             sop_status;
-  logic                    sop_data_wr;
-  logic                    sop_crs_fill;
-  logic [RING_LINE_W-1:0]  sop_next_line;
-  logic [MRD_BYTES_W-1:0]  sop_remain;
-  logic [LOWER_W-1:0]      sop_lower;
+  logic                          beat;
+  logic                          sop_beat;
+  logic                          eop_beat;
+  logic        [      TAG_W-1:0] sop_tag;
+  logic        [            7:0] sop_tag_field;
+  fmt_type_t                     sop_fmt_type;
+  logic        [            2:0] sop_cpl_status;
+  logic        [       BC_W-1:0] sop_bc;
+  logic        [    LOWER_W-1:0] sop_la;
+  logic        [      LEN_W-1:0] sop_len;
+  logic        [    BYTES_W-1:0] sop_carried;
+  logic        [    BYTES_W-1:0] sop_last_len;
+  logic                          sop_is_last;
+  logic                          sop_rcb_ok;
+  logic                          sop_size_ok;
+  logic                          sop_format_ok;
+  logic                          sop_expected;
+  logic                          sop_header_ok;
+  logic                          sop_finish;
+  rel_status_e                   sop_status;
+  logic                          sop_data_wr;
+  logic                          sop_crs_fill;
+  logic        [RING_LINE_W-1:0] sop_next_line;
+  logic        [MRD_BYTES_W-1:0] sop_remain;
+  logic        [    LOWER_W-1:0] sop_lower;
 
-  assign beat     = rxc.valid;
-  assign sop_beat = rxc.valid && rxc.sop;
-  assign eop_beat = rxc.valid && rxc.eop;
+  assign beat           = rxc.valid;
+  assign sop_beat       = rxc.valid && rxc.sop;
+  assign eop_beat       = rxc.valid && rxc.eop;
 
   assign sop_tag_field  = hdr_cpl_tag(rxc.hdr);
   assign sop_tag        = sop_tag_field[TAG_W-1:0];
@@ -184,9 +184,9 @@ module snd_cpl_tracker
   assign sop_len        = {(hdr_length(rxc.hdr) == '0), hdr_length(rxc.hdr)};
 
   // Payload bytes from the lower address, and the length a last one needs
-  assign sop_carried  = {sop_len, 2'b00} - BYTES_W'(sop_la[1:0]);
-  assign sop_last_len = (BYTES_W'(sop_la[1:0]) + BYTES_W'(sop_bc) + BYTES_W'(2'b11)) >> 2;
-  assign sop_is_last  = (sop_carried >= BYTES_W'(sop_bc));
+  assign sop_carried    = {sop_len, 2'b00} - BYTES_W'(sop_la[1:0]);
+  assign sop_last_len   = (BYTES_W'(sop_la[1:0]) + BYTES_W'(sop_bc) + BYTES_W'(2'b11)) >> 2;
+  assign sop_is_last    = (sop_carried >= BYTES_W'(sop_bc));
 
   // A completion that is not the last ends on an RCB boundary
   always_comb begin
@@ -200,30 +200,28 @@ module snd_cpl_tracker
   assign sop_size_ok = sop_is_last ? (BYTES_W'(sop_len) == sop_last_len) : sop_rcb_ok;
 
   always_comb begin
-    sop_expected  = live[sop_tag] && (sop_tag_field[7:TAG_W] == '0) &&
-                    (hdr_cpl_req_id(rxc.hdr) == req_id) &&
-                    ((sop_fmt_type == FT_CPL) || (sop_fmt_type == FT_CPLD));
+    sop_expected = live[sop_tag] && (sop_tag_field[7:TAG_W] == '0) && (hdr_cpl_req_id(rxc.hdr) == req_id) &&
+        ((sop_fmt_type == FT_CPL) || (sop_fmt_type == FT_CPLD));
     sop_format_ok = 1'b1;
     sop_header_ok = 1'b1;
-    sop_finish    = 1'b1;
-    sop_status    = REL_UR;
-    sop_data_wr   = 1'b0;
-    sop_crs_fill  = 1'b0;
+    sop_finish = 1'b1;
+    sop_status = REL_UR;
+    sop_data_wr = 1'b0;
+    sop_crs_fill = 1'b0;
     sop_next_line = end_line[sop_tag];
-    sop_remain    = '0;
-    sop_lower     = '0;
+    sop_remain = '0;
+    sop_lower = '0;
 
     case (sop_cpl_status)
       CPL_SC: begin
-        sop_status    = REL_OK;
+        sop_status = REL_OK;
         sop_format_ok = is_write[sop_tag] ? (sop_fmt_type == FT_CPL) : (sop_fmt_type == FT_CPLD);
         sop_header_ok = sop_format_ok && (sop_bc == BC_W'(remain[sop_tag])) &&
                         (sop_la == lower[sop_tag]) && (is_write[sop_tag] || sop_size_ok);
-        sop_finish    = is_write[sop_tag] || sop_is_last;
-        sop_data_wr   = sop_expected && sop_header_ok && !is_write[sop_tag];
+        sop_finish = is_write[sop_tag] || sop_is_last;
+        sop_data_wr = sop_expected && sop_header_ok && !is_write[sop_tag];
         if (!sop_finish) begin
-          sop_next_line = next_line[sop_tag] +
-                          RING_LINE_W'((DW_IDX_W'(sop_la[3:2]) + sop_len) >> 2);
+          sop_next_line = next_line[sop_tag] + RING_LINE_W'((DW_IDX_W'(sop_la[3:2]) + sop_len) >> 2);
           sop_remain    = remain[sop_tag] - MRD_BYTES_W'(sop_carried);
           sop_lower     = {sop_la[6:2] + sop_len[4:0], 2'b00};
         end
@@ -251,30 +249,30 @@ module snd_cpl_tracker
   // ===========================================================================
   // Completion in progress
   // ===========================================================================
-  logic [TAG_W-1:0]        cur_tag;
-  logic [TLP_HDR_W-1:0]    cur_hdr;
-  logic                    cur_alive;
-  logic                    cur_header_ok;
-  logic                    cur_finish;
-  rel_status_e             cur_status;
-  logic [RING_LINE_W-1:0]  cur_next_line;
-  logic [MRD_BYTES_W-1:0]  cur_remain;
-  logic [LOWER_W-1:0]      cur_lower;
-  logic                    cur_data_wr;
-  logic [RING_LINE_W-1:0]  cur_beat_line;
-  logic [1:0]              cur_rot;
-  logic [LEN_W-1:0]        cur_len;
-  logic [DW_IDX_W-1:0]     cur_dw;
+  logic        [      TAG_W-1:0] cur_tag;
+  logic        [  TLP_HDR_W-1:0] cur_hdr;
+  logic                          cur_alive;
+  logic                          cur_header_ok;
+  logic                          cur_finish;
+  rel_status_e                   cur_status;
+  logic        [RING_LINE_W-1:0] cur_next_line;
+  logic        [MRD_BYTES_W-1:0] cur_remain;
+  logic        [    LOWER_W-1:0] cur_lower;
+  logic                          cur_data_wr;
+  logic        [RING_LINE_W-1:0] cur_beat_line;
+  logic        [            1:0] cur_rot;
+  logic        [      LEN_W-1:0] cur_len;
+  logic        [   DW_IDX_W-1:0] cur_dw;
 
   // Values seen at the last beat, from this beat or from the first one
-  logic [TAG_W-1:0]        e_tag;
-  logic                    e_alive;
-  logic                    e_header_ok;
-  logic                    e_finish;
-  rel_status_e             e_status;
-  logic [RING_LINE_W-1:0]  e_next_line;
-  logic [MRD_BYTES_W-1:0]  e_remain;
-  logic [LOWER_W-1:0]      e_lower;
+  logic        [      TAG_W-1:0] e_tag;
+  logic                          e_alive;
+  logic                          e_header_ok;
+  logic                          e_finish;
+  rel_status_e                   e_status;
+  logic        [RING_LINE_W-1:0] e_next_line;
+  logic        [MRD_BYTES_W-1:0] e_remain;
+  logic        [    LOWER_W-1:0] e_lower;
 
   always_comb begin
     if (rxc.sop) begin
@@ -310,7 +308,7 @@ module snd_cpl_tracker
       cur_alive   <= sop_expected && live_next[sop_tag];
       cur_data_wr <= sop_data_wr;
     end else begin
-      cur_alive   <= cur_alive && live_next[cur_tag];
+      cur_alive <= cur_alive && live_next[cur_tag];
     end
   end
 
@@ -332,13 +330,13 @@ module snd_cpl_tracker
   // ===========================================================================
   // Ring write at the address lanes
   // ===========================================================================
-  logic                    ring_wr_en;
-  logic [RING_LINE_W-1:0]  ring_wr_line;
-  logic [1:0]              ring_wr_rot;
-  logic [TLP_KEEP_W-1:0]   ring_wr_keep;
-  logic [TLP_DATA_W-1:0]   ring_wr_data;
-  logic [DW_IDX_W-1:0]     beat_dw;
-  logic [LEN_W-1:0]        beat_len;
+  logic                   ring_wr_en;
+  logic [RING_LINE_W-1:0] ring_wr_line;
+  logic [            1:0] ring_wr_rot;
+  logic [ TLP_KEEP_W-1:0] ring_wr_keep;
+  logic [ TLP_DATA_W-1:0] ring_wr_data;
+  logic [   DW_IDX_W-1:0] beat_dw;
+  logic [      LEN_W-1:0] beat_len;
 
   always_comb begin
     ring_wr_data = rxc.data;
@@ -375,27 +373,27 @@ module snd_cpl_tracker
   end
 
   snd_cpl_ring u_ring (
-    .clk     (clk),
-    .wr_en   (ring_wr_en),
-    .wr_line (ring_wr_line),
-    .wr_rot  (ring_wr_rot),
-    .wr_keep (ring_wr_keep),
-    .wr_data (ring_wr_data),
-    .rd_en   (tag.ring_rd_en),
-    .rd_line (tag.ring_rd_line),
-    .rd_data (tag.ring_rd_data)
+      .clk    (clk),
+      .wr_en  (ring_wr_en),
+      .wr_line(ring_wr_line),
+      .wr_rot (ring_wr_rot),
+      .wr_keep(ring_wr_keep),
+      .wr_data(ring_wr_data),
+      .rd_en  (tag.ring_rd_en),
+      .rd_line(tag.ring_rd_line),
+      .rd_data(tag.ring_rd_data)
   );
 
   // ===========================================================================
   // Acceptance at the last beat
   // ===========================================================================
-  logic                    acc_valid;
-  logic                    acc_finish;
-  rel_status_e             acc_status;
-  logic [RING_LINE_W-1:0]  acc_next_line;
-  logic                    unexpected;
-  logic                    malformed;
-  tag_vec_t                acc_hit;
+  logic                          acc_valid;
+  logic                          acc_finish;
+  rel_status_e                   acc_status;
+  logic        [RING_LINE_W-1:0] acc_next_line;
+  logic                          unexpected;
+  logic                          malformed;
+  tag_vec_t                      acc_hit;
 
   assign acc_valid     = eop_beat && !rxc.bad && e_alive && e_header_ok;
   assign unexpected    = eop_beat && !rxc.bad && !e_alive;
@@ -408,7 +406,7 @@ module snd_cpl_tracker
   // Merge with the tag's pending release
   logic                    old_valid;
   logic                    old_unmet;
-  logic [SEQ_W-1:0]        acc_stamp;
+  logic        [SEQ_W-1:0] acc_stamp;
   logic                    acc_met;
   rel_status_e             acc_merged_status;
 
@@ -437,19 +435,19 @@ module snd_cpl_tracker
   // ===========================================================================
   // Expiry, then release candidates
   // ===========================================================================
-  tag_vec_t                deadline_hit;
-  tag_vec_t                timeout;
-  tag_vec_t                cand_valid;
-  tag_vec_t                cand_met;
-  tag_vec_t                cand_last;
-  tag_vec_t                cand_ready;
-  rel_status_e             cand_status    [TAGS];
-  logic [SEQ_W-1:0]        cand_stamp     [TAGS];
-  logic [RING_LINE_W-1:0]  cand_next_line [TAGS];
+  tag_vec_t                      deadline_hit;
+  tag_vec_t                      timeout;
+  tag_vec_t                      cand_valid;
+  tag_vec_t                      cand_met;
+  tag_vec_t                      cand_last;
+  tag_vec_t                      cand_ready;
+  rel_status_e                   cand_status   [TAGS];
+  logic        [      SEQ_W-1:0] cand_stamp    [TAGS];
+  logic        [RING_LINE_W-1:0] cand_next_line[TAGS];
 
   always_comb begin
     for (int i = 0; i < TAGS; i++) begin
-      deadline_hit[i] = (deadline[i] == tick_count);
+      deadline_hit[i]   = (deadline[i] == tick_count);
 
       // Pending release as it stands
       cand_valid[i]     = pend[i];
@@ -486,19 +484,19 @@ module snd_cpl_tracker
   // ===========================================================================
   // Release selection
   // ===========================================================================
-  tag_vec_t                grant;
-  logic                    sel_valid;
-  logic [TAG_W-1:0]        sel_tag;
-  logic                    sel_last;
+  tag_vec_t             grant;
+  logic                 sel_valid;
+  logic     [TAG_W-1:0] sel_tag;
+  logic                 sel_last;
 
   snd_rr_arb #(
-    .N (TAGS)
+      .N(TAGS)
   ) u_rel_arb (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req     (cand_ready),
-    .advance (1'b1),
-    .grant   (grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (cand_ready),
+      .advance(1'b1),
+      .grant  (grant)
   );
 
   assign sel_valid = (cand_ready != '0);
@@ -599,14 +597,14 @@ module snd_cpl_tracker
       pend_last      <= '0;
       inflight_count <= '0;
     end else begin
-      live           <= live_next;
-      inflight       <= inflight_next;
-      timer_on       <= timer_next;
-      quarantine     <= quarantine_next;
-      flush_wait     <= flush_wait_next;
-      pend           <= pend_next;
-      pend_met       <= cand_met;
-      pend_last      <= cand_last;
+      live       <= live_next;
+      inflight   <= inflight_next;
+      timer_on   <= timer_next;
+      quarantine <= quarantine_next;
+      flush_wait <= flush_wait_next;
+      pend       <= pend_next;
+      pend_met   <= cand_met;
+      pend_last  <= cand_last;
       if (ctl.flush) begin
         inflight_count <= '0;
       end else begin

@@ -6,40 +6,40 @@
 module snd_cpl_tracker_chk
   import snd_pkg::*;
 (
-  input logic                        clk,
-  input logic                        rst_n,
-  input logic                        flush,
-  input logic                        rxc_busy,
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic rxc_busy,
 
-  // Allocation handshake
-  input logic                        alloc_valid,
-  input logic                        alloc_ready,
-  input logic [TAG_W-1:0]            alloc_tag,
-  input logic                        alloc_cfg,
-  input logic [MRD_BYTES_W-1:0]      alloc_bytes,
+    // Allocation handshake
+    input logic                   alloc_valid,
+    input logic                   alloc_ready,
+    input logic [      TAG_W-1:0] alloc_tag,
+    input logic                   alloc_cfg,
+    input logic [MRD_BYTES_W-1:0] alloc_bytes,
 
-  // Release selection inside the tracker and the registered release
-  input logic                        sel_valid,
-  input logic [TAG_W-1:0]            sel_tag,
-  input logic                        sel_last,
-  input logic                        rel_valid,
-  input logic                        rel_last,
-  input logic [RING_SPAN_W-1:0]      rel_lines,
-  input rel_status_e                 rel_status,
+    // Release selection inside the tracker and the registered release
+    input logic                          sel_valid,
+    input logic        [      TAG_W-1:0] sel_tag,
+    input logic                          sel_last,
+    input logic                          rel_valid,
+    input logic                          rel_last,
+    input logic        [RING_SPAN_W-1:0] rel_lines,
+    input rel_status_e                   rel_status,
 
-  // Tracker state
-  input logic [NUM_TAG_VALUES-1:0]   inflight,
-  input logic [NUM_TAG_VALUES-1:0]   quarantine,
-  input logic [NUM_TAG_VALUES-1:0]   flush_wait,
-  input logic [NUM_TAG_VALUES-1:0]   held,
-  input logic [$clog2(NUM_TAG_VALUES+1)-1:0] free_count,
-  input logic [$clog2(TAGS_IN_FLIGHT+1)-1:0] inflight_count,
-  input logic                        busy,
-  input logic                        idle,
+    // Tracker state
+    input logic [          NUM_TAG_VALUES-1:0] inflight,
+    input logic [          NUM_TAG_VALUES-1:0] quarantine,
+    input logic [          NUM_TAG_VALUES-1:0] flush_wait,
+    input logic [          NUM_TAG_VALUES-1:0] held,
+    input logic [$clog2(NUM_TAG_VALUES+1)-1:0] free_count,
+    input logic [$clog2(TAGS_IN_FLIGHT+1)-1:0] inflight_count,
+    input logic                                busy,
+    input logic                                idle,
 
-  // Error events
-  input err_vec_t                    err,
-  input logic                        err_hdr_valid
+    // Error events
+    input err_vec_t err,
+    input logic     err_hdr_valid
 );
 
   localparam int TAGS = NUM_TAG_VALUES;
@@ -59,9 +59,9 @@ module snd_cpl_tracker_chk
   // ===========================================================================
   // Shadow of the tags in flight
   // ===========================================================================
-  logic                alloc_fire;
-  logic [TAGS-1:0]     shadow;
-  logic [TAGS-1:0]     shadow_next;
+  logic            alloc_fire;
+  logic [TAGS-1:0] shadow;
+  logic [TAGS-1:0] shadow_next;
 
   assign alloc_fire = alloc_valid && alloc_ready;
 
@@ -142,26 +142,27 @@ module snd_cpl_tracker_chk
   // ===========================================================================
   // Every tag is allocated and freed exactly once
   // ===========================================================================
-  a_alloc_fresh : assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_fire |-> !shadow[alloc_tag]);
+  a_alloc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !shadow[alloc_tag]);
 
-  a_alloc_not_held : assert property (@(posedge clk) disable iff (!rst_n)
+  a_alloc_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
     alloc_fire |-> !quarantine[alloc_tag] && !flush_wait[alloc_tag] && !held[alloc_tag]);
 
-  a_free_owned : assert property (@(posedge clk) disable iff (!rst_n)
-    sel_last |-> shadow[sel_tag]);
+  a_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_last |-> shadow[sel_tag]);
 
-  a_max_in_flight : assert property (@(posedge clk) disable iff (!rst_n)
-    ones(shadow) <= TAGS_IN_FLIGHT);
+  a_max_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ones(shadow) <= TAGS_IN_FLIGHT);
 
-  a_shadow_match : assert property (@(posedge clk) disable iff (!rst_n)
-    shadow == inflight);
+  a_shadow_match :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow == inflight);
 
-  a_count_match : assert property (@(posedge clk) disable iff (!rst_n)
-    ones(inflight) == int'(inflight_count));
+  a_count_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ones(inflight) == int'(inflight_count));
 
-  a_values_kept : assert property (@(posedge clk) disable iff (!rst_n)
-    ones(held) + int'(free_count) == TAGS);
+  a_values_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ones(held) + int'(free_count) == TAGS);
 
   // Each allocation is ended by its final release or by a flush. Verilator
   // names its internal counter for s_eventually alike in every generate
@@ -170,7 +171,8 @@ module snd_cpl_tracker_chk
   for (genvar t = 0; t < TAGS; t++) begin : g_tag
     localparam logic [TAG_W-1:0] VALUE = TAG_W'(t);
 
-    a_alloc_ends : assert property (@(posedge clk) disable iff (!rst_n)
+    a_alloc_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
       alloc_fire && (alloc_tag == VALUE) |=>
         s_eventually ((sel_last && (sel_tag == VALUE)) || flush));
   end
@@ -179,43 +181,49 @@ module snd_cpl_tracker_chk
   // ===========================================================================
   // Release and allocation handshakes
   // ===========================================================================
-  a_release_owned : assert property (@(posedge clk) disable iff (!rst_n)
-    sel_valid |-> shadow[sel_tag]);
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> shadow[sel_tag]);
 
-  a_release_known : assert property (@(posedge clk) disable iff (!rst_n)
-    rel_valid |-> !$isunknown({rel_last, rel_lines, rel_status}) && (rel_lines != '0));
+  a_release_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !$isunknown(
+      {rel_last, rel_lines, rel_status}
+  ) && (rel_lines != '0));
 
-  a_no_release_after_flush : assert property (@(posedge clk) disable iff (!rst_n)
-    flush |=> !rel_valid);
+  a_no_release_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !rel_valid);
 
-  a_error_ends_request : assert property (@(posedge clk) disable iff (!rst_n)
-    rel_valid && (rel_status != REL_OK) |-> rel_last);
+  a_error_ends_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid && (rel_status != REL_OK) |-> rel_last);
 
-  a_alloc_size : assert property (@(posedge clk) disable iff (!rst_n)
+  a_alloc_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
     alloc_valid && !alloc_cfg |-> (alloc_bytes != '0) && (alloc_bytes <= MAX_READ_BYTES));
 
-  a_ready_rule : assert property (@(posedge clk) disable iff (!rst_n)
+  a_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
     alloc_ready |-> (free_count != '0) && (int'(inflight_count) < TAGS_IN_FLIGHT));
 
-  a_ready_known : assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_ready |-> !$isunknown(alloc_tag));
+  a_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_ready |-> !$isunknown(alloc_tag));
 
-  a_busy : assert property (@(posedge clk) disable iff (!rst_n)
-    busy == (shadow != '0));
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == (shadow != '0));
 
-  a_idle : assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> !busy && !rel_valid);
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !busy && !rel_valid);
 
-  a_flush_wait_ends : assert property (@(posedge clk) disable iff (!rst_n)
+  a_flush_wait_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (flush_wait != '0) && !rxc_busy && !flush |=> (flush_wait == '0));
 
   // ===========================================================================
   // Error events
   // ===========================================================================
-  a_err_codes : assert property (@(posedge clk) disable iff (!rst_n)
-    (err & ~TRK_ERRS) == '0);
+  a_err_codes :
+  assert property (@(posedge clk) disable iff (!rst_n) (err & ~TRK_ERRS) == '0);
 
-  a_err_header : assert property (@(posedge clk) disable iff (!rst_n)
+  a_err_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
     err_hdr_valid |-> err[ERR_UNEXP_CPL] || err[ERR_MALFORMED]);
 
 `endif
@@ -223,30 +231,30 @@ module snd_cpl_tracker_chk
 endmodule
 
 bind snd_cpl_tracker snd_cpl_tracker_chk u_chk (
-  .clk            (clk),
-  .rst_n          (rst_n),
-  .flush          (ctl.flush),
-  .rxc_busy       (rxc.busy),
-  .alloc_valid    (tag.alloc_valid),
-  .alloc_ready    (tag.alloc_ready),
-  .alloc_tag      (tag.alloc_tag),
-  .alloc_cfg      (tag.alloc_cfg),
-  .alloc_bytes    (tag.alloc_bytes),
-  .sel_valid      (sel_valid),
-  .sel_tag        (sel_tag),
-  .sel_last       (sel_last),
-  .rel_valid      (tag.rel_valid),
-  .rel_last       (tag.rel_last),
-  .rel_lines      (tag.rel_lines),
-  .rel_status     (tag.rel_status),
-  .inflight       (inflight),
-  .quarantine     (quarantine),
-  .flush_wait     (flush_wait),
-  .held           (free_held),
-  .free_count     (free_count),
-  .inflight_count (inflight_count),
-  .busy           (tag.busy),
-  .idle           (idle),
-  .err            (err.err),
-  .err_hdr_valid  (err.hdr_valid)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (ctl.flush),
+    .rxc_busy      (rxc.busy),
+    .alloc_valid   (tag.alloc_valid),
+    .alloc_ready   (tag.alloc_ready),
+    .alloc_tag     (tag.alloc_tag),
+    .alloc_cfg     (tag.alloc_cfg),
+    .alloc_bytes   (tag.alloc_bytes),
+    .sel_valid     (sel_valid),
+    .sel_tag       (sel_tag),
+    .sel_last      (sel_last),
+    .rel_valid     (tag.rel_valid),
+    .rel_last      (tag.rel_last),
+    .rel_lines     (tag.rel_lines),
+    .rel_status    (tag.rel_status),
+    .inflight      (inflight),
+    .quarantine    (quarantine),
+    .flush_wait    (flush_wait),
+    .held          (free_held),
+    .free_count    (free_count),
+    .inflight_count(inflight_count),
+    .busy          (tag.busy),
+    .idle          (idle),
+    .err           (err.err),
+    .err_hdr_valid (err.hdr_valid)
 );

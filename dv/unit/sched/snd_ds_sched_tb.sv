@@ -88,7 +88,6 @@ module snd_ds_sched_tb
     cfg.tick               = tick;
   end
 
-  assign ctl.state   = active ? PST_NORMAL : PST_DOWN;
   assign ctl.link_up = link_up;
   assign ctl.active  = active;
   assign ctl.gate    = !active;

@@ -97,7 +97,6 @@ module tb_tracker
     cfg.tick = tick;
   end
 
-  assign ctl.state   = link_up ? PST_NORMAL : PST_DOWN;
   assign ctl.link_up = link_up;
   assign ctl.active  = link_up;
   assign ctl.gate    = 1'b0;
