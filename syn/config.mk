@@ -30,3 +30,8 @@ export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.6
+
+# The device-read ring of each port (32 x 146 bits) is a register array that
+# is compared in every entry each cycle and read at three indices, so it is
+# kept in flops on purpose and the flow's memory limit is raised past it.
+export SYNTH_MEMORY_MAX_BITS = 4672

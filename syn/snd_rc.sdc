@@ -10,7 +10,10 @@ set out_max     4.0
 set out_min     0.5
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 0.25 [get_clocks clk]
+# Hold is checked on one edge, so period jitter does not enter it and only a
+# skew allowance is kept until clock tree synthesis gives the real skew.
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold  0.10 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 

@@ -6,14 +6,17 @@
 set corner   $::env(SND_CORNER)
 set platform $::env(FLOW_HOME)/platforms/ihp-sg13g2
 set sram     $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
-set macros   {RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist}
+set macros   $::env(SND_SRAM_MACROS)
 
+# -----------------------------------------------------------------------------
+# Libraries and design
+# -----------------------------------------------------------------------------
 if {$corner eq "slow"} {
   read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-  foreach m $macros { read_liberty $sram/${m}_slow_1p08V_125C.lib }
+  foreach macro $macros { read_liberty $sram/${macro}_slow_1p08V_125C.lib }
 } else {
   read_liberty $platform/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
-  foreach m $macros { read_liberty $sram/${m}_fast_1p32V_m55C.lib }
+  foreach macro $macros { read_liberty $sram/${macro}_fast_1p32V_m55C.lib }
 }
 
 read_verilog $::env(SND_NETLIST)
@@ -23,9 +26,74 @@ read_sdc $::env(SND_SDC)
 # Reset is not yet buffered before placement, so only data pins are timed.
 set_false_path -from [get_ports rst_n]
 
+# -----------------------------------------------------------------------------
+# Unit of a pin, from its top-level instance
+# -----------------------------------------------------------------------------
+proc unit_of {pin_name} {
+  foreach {pattern unit} {
+    u_host_bridge* host
+    *u_ds_sched*   sched
+    *u_cpl_tracker* tracker
+    *u_rx_check*   rx
+    u_us_dma*      dma
+    u_containment* cont
+    u_regs*        regs
+  } {
+    if {[string match $pattern $pin_name]} { return $unit }
+  }
+  return top
+}
+
+# -----------------------------------------------------------------------------
+# Summary figures
+# -----------------------------------------------------------------------------
 puts "corner $corner"
-report_worst_slack -max -digits 3
-report_worst_slack -min -digits 3
-report_tns -digits 3
-report_checks -path_delay max -group_path_count 20 -format end
-report_checks -path_delay max -fields {fanout}
+puts [format "worst setup slack %.3f ns, tns %.3f ns" [worst_slack -max] [total_negative_slack -max]]
+puts [format "worst hold slack  %.3f ns, tns %.3f ns" [worst_slack -min] [total_negative_slack -min]]
+
+foreach macro $macros {
+  puts [format "macro %-34s %d" $macro [llength [get_cells -hierarchical -filter "ref_name == $macro"]]]
+}
+
+# -----------------------------------------------------------------------------
+# Worst paths, one per endpoint
+# -----------------------------------------------------------------------------
+proc path_line {path} {
+  set cells {}
+  foreach point [get_property $path points] {
+    set cell [file dirname [get_full_name [get_property $point pin]]]
+    if {[lsearch -exact $cells $cell] < 0} { lappend cells $cell }
+  }
+  set start [get_full_name [get_property $path startpoint]]
+  set end   [get_full_name [get_property $path endpoint]]
+  return [list [get_property $path slack] [expr {max(0, [llength $cells] - 2)}] \
+    [unit_of $start]/[unit_of $end] $start $end]
+}
+
+foreach delay {max min} {
+  puts "worst $delay paths: slack, logic levels, units, start and end"
+  set paths [find_timing_paths -path_delay $delay -group_path_count 100000 -endpoint_path_count 1 \
+    -slack_max 0 -sort_by_slack]
+  set worst [dict create]
+  set count [dict create]
+  set index 0
+  foreach path $paths {
+    set line [path_line $path]
+    set units [lindex $line 2]
+    if {$index < 20} {
+      puts [format "path %8.3f %3d %-15s %s -> %s" {*}$line]
+    }
+    incr index
+    dict incr count $units
+    if {![dict exists $worst $units]} { dict set worst $units $line }
+  }
+  puts "failing $delay endpoints by units: count, worst slack, logic levels, start and end"
+  dict for {units line} $worst {
+    lassign $line slack levels - start end
+    puts [format "units %-15s %5d %8.3f %3d %s -> %s" $units [dict get $count $units] $slack $levels $start $end]
+  }
+}
+
+report_checks -path_delay max -fields {fanout} -digits 3
+report_checks -path_delay min -digits 3
+check_setup -verbose
