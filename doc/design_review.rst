@@ -16,7 +16,8 @@ specification before the affected units were written.
 ===========
 
 The findings are given in the following table. The last column names the
-test or run that covers each finding, and its state in the latest run.
+top-level test (module and test name in ``dv/tests``) or run that covers each
+finding, and its state in the latest run of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +36,7 @@ test or run that covers each finding, and its state in the latest run.
      - ordering, false containment
      - Acceptance at the last beat is separate from release to R, which
        alone waits on the fence. One pending release per tag.
-     - not yet run
+     - ``test_tracker_paths.fence_before_split_completions``; passes in ``make test``
    * - DR-02
      - A message retired before an older unacknowledged write moved the
        posted count past it, and a poisoned write that was counted but
@@ -43,28 +44,28 @@ test or run that covers each finding, and its state in the latest run.
      - ordering, deadlock
      - Only TLPs released after their checks are counted, retirement is in
        arrival order, and INTx messages are fenced like MSI.
-     - not yet run
+     - ``test_fences.dr02_slow_write_then_fenced_traffic``, ``test_fences.msi_behind_message_and_dropped_write``, ``test_errors.poisoned_write_then_msi``; passes in ``make test``
    * - DR-03
      - A 2 KB read with RREADY held low while later reads reuse its tags
        lost its progress with the tag and waited forever.
      - hang
      - Read progress is kept per completion-ring line by the R engine, and a
        tag is freed only after its final completion is released.
-     - not yet run
+     - ``test_tracker_paths.tag_reuse_with_rready_low``; passes in ``make test``
    * - DR-04
      - A device still loading answered Vendor ID reads with CRS, and an
        all-ones answer made software record an empty slot.
      - protocol, device lost
      - CRS visibility returns 0001h for a Vendor ID read. Other CRS answers
        are retried after at least one tick up to the retry count, then UR.
-     - not yet run
+     - ``test_tracker_paths.crs_visibility_and_retries``, ``config_requests.ecam_crs``; passes in ``make test``
    * - DR-05
      - A two-beat read answered by one completion beat reached RLAST in
        cycle 5 through a serial RX, lookup, commit and R register path.
      - target miss
      - Lookup on the first beat, acceptance and release at the last, R fed
        from the release, and short bursts hold the R channel to RLAST.
-     - not yet run
+     - ``targets.read_latency``, ``test_tracker_paths.read_latency_other_port_streaming``; passes in ``make test``
    * - DR-06
      - With the fatal-only trigger a read timed out on tag 7, tag 7 was
        reused, and the late completion of the first read passed as data of
@@ -72,14 +73,14 @@ test or run that covers each finding, and its state in the latest run.
      - data corruption
      - A timed-out tag value stays unused for one more timeout period or
        until link down.
-     - not yet run
+     - ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_model_cases.late_cpl_in_quarantine``; passes in ``make test``
    * - DR-07
      - A device that stopped returning posted credits filled its P queue,
        blocked the AW channel and stalled writes to the other port forever.
      - hang
      - Transmit stall is fatal, and a host request held for one timeout
        period because of one port is a fatal host stall.
-     - not yet run
+     - ``test_containment.credits_withheld_fatal_only``; passes in ``make test``
    * - DR-08
      - Dropping the W data of a contained port's issued AW shifted the other
        port's data into its burst, and stale BRESPs and read data after a
@@ -88,7 +89,7 @@ test or run that covers each finding, and its state in the latest run.
      - Every issued AW gets its full W burst with no strobes for a contained
        port. Orphan responses are taken and dropped while their IDs and
        slots stay busy, and the link stays disabled until the drain ends.
-     - not yet run
+     - ``test_containment.memory_drain_after_containment``, ``test_containment.memory_drain_after_link_down``; passes in ``make test``
    * - DR-09
      - A core reset with the link up restarted credit counters against the
        partner's unchanged limits, and the first RX beat after reset could
@@ -97,21 +98,21 @@ test or run that covers each finding, and its state in the latest run.
      - Reset acts as a link down of both ports, the link stays disabled
        until ``dl_up`` is seen low, and RX beats before the first ``sop``
        are dropped.
-     - not yet run
+     - ``test_containment.reset_under_traffic``; passes in ``make test``
    * - DR-10
      - Sixteen outstanding 64-byte reads owe 128 R beats, which take about
        261 cycles to answer when R is shared, against a 128-cycle bound.
      - target miss
      - A port owes at most 60 R beats, and a longer burst is taken only on a
        port that owes nothing.
-     - not yet run
+     - ``test_containment.both_ports_contained_at_cap``, ``test_containment.hang_during_tag_exhaustion``; passes in ``make test``
    * - DR-11
      - Unaligned 512-byte reads take 33 ring lines each, so only 7 fit the
        4 KB completion ring.
      - target miss
      - Reads are split at MRRS-aligned addresses, and the owed-beat cap
        bounds the lines in flight.
-     - not yet run
+     - ``test_tracker_paths.sixteen_reads_each_mrrs``; passes in ``make test``
    * - DR-12
      - A device read waiting for a staging slot while more than 64 small
        writes retire, or an NP waiting for NPH credits while more than 32
@@ -119,21 +120,21 @@ test or run that covers each finding, and its state in the latest run.
      - deadlock
      - A sticky fence-met bit per waiting entry, and passed IDO table
        entries are cleared.
-     - not yet run
+     - ``test_tracker_paths.device_read_waits_past_stamp_wrap``, scheduler unit test ``np_long_wait``; passes in ``make test``
    * - DR-13
      - A W beat presented at d+1 while WREADY was low could neither be
        dropped (AXI) nor kept (the d+2 rule as first written).
      - protocol
      - Reaching AXI means first presentation. The gate acts on the load
        enables of the output registers, and presented transfers complete.
-     - not yet run
+     - ``test_containment.containment_with_ready_low``; passes in ``make test``
    * - DR-14
      - RX ready is always high, so beats accepted over beats offered always
        read 100 % and credit starvation could not show.
      - measurement
      - The figure is beats accepted over the beats that the line rate allows
        in the same window.
-     - not yet run
+     - ``targets.streaming_dma``; passes in ``make test``
    * - DR-15
      - A device that has not yet received a Type 0 write answers a
        configuration read with completer ID 00:00.0, and a switch answers
@@ -141,14 +142,14 @@ test or run that covers each finding, and its state in the latest run.
        both, so the read times out.
      - device lost, false containment
      - Configuration completions are matched by requester ID and tag only.
-     - not yet run
+     - ``test_tracker_paths.config_completer_ids``; passes in ``make test``
    * - DR-16
      - A well-formed device MemWr to an address with bit 40 set passed every
        check and was written at the aliased 40-bit address.
      - data corruption
      - A posted request at or above 2^40 is dropped and logged as an
        unsupported request, and it retires in order.
-     - not yet run
+     - ``test_errors.device_requests_above_40_bits``; passes in ``make test``
    * - DR-17
      - A release written soon after the drain ended dropped
        ``link_disable`` while ``dl_up`` was still high, so the port either
@@ -156,7 +157,7 @@ test or run that covers each finding, and its state in the latest run.
      - hang, false containment
      - ``link_disable`` also waits for ``dl_up`` to be seen low after a
        containment or link down, and an early release is remembered.
-     - not yet run
+     - ``test_containment.release_early_and_late``; passes in ``make test``
    * - DR-18
      - With IDO on, a newer completion of the same tag with its fence
        already met overwrote an older pending release that still waited for
@@ -164,7 +165,7 @@ test or run that covers each finding, and its state in the latest run.
      - ordering
      - A newer completion keeps the later of the two stamps, and one that
        needs no wait inherits the older stamp.
-     - not yet run
+     - ``test_tracker_paths.ido_completion_inherits_stamp``, ``test_model_cases.ro_cpl_inherits_stamp``; passes in ``make test``
    * - DR-19
      - A device returning posted credits every 40 ms held a 2 KB write's W
        data for about 600 ms, because each grant restarted the transmit
@@ -172,11 +173,11 @@ test or run that covers each finding, and its state in the latest run.
      - hang
      - W data held for P queue space counts toward the host stall, summed
        over the burst.
-     - not yet run
+     - ``test_containment.w_held_raises_host_stall``; passes in ``make test``
    * - DR-20
      - With port 1 answering two-beat reads locally, port 0's flush of 60
        owed beats took one beat in three, 180 cycles against 128.
      - target miss
      - A port being flushed takes two beats per turn, and local answers
        count in the other side's share.
-     - not yet run
+     - ``test_containment.flush_shares_r_with_local_answers``; passes in ``make test``
