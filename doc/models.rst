@@ -437,7 +437,11 @@ No.  Choice
 8    Payload beats are written to the ring only while the tag is live, so a
      TLP whose request expired mid-TLP writes nothing.
 9    A value leaving the quarantine is held, like one freed by flush, until
-     no RX TLP is in progress (MC-1).
+     no RX TLP is in progress (MC-1). The RTL closes MC-1 another way: a
+     completion whose request ended after its first beat is dropped (the
+     interface specification, section 8.3), so it holds no value back. That
+     variant is not in the model, and it is covered by the directed test
+     ``quarantine_hold_mid_tlp``.
 10   Every pending release whose fence is met is released in the same
      cycle, and the R output register loads from the release stage.
 11   A new acceptance leaves its pending release unmet until the fence input
