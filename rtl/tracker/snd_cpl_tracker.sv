@@ -403,6 +403,50 @@ module snd_cpl_tracker
   assign acc_next_line = rxc.poison ? end_line[e_tag] : e_next_line;
   assign acc_hit       = acc_valid ? (tag_vec_t'(1) << e_tag) : '0;
 
+  // ===========================================================================
+  // Release of registered pending releases
+  // ===========================================================================
+  // The arbiter sees flops only. A completion accepted in this cycle goes out
+  // through the bypass below, which keeps the rxc header checks off the
+  // arbiter and its wide select.
+  tag_vec_t             deadline_hit;
+  tag_vec_t             expiring;
+  tag_vec_t             pend_ready;
+  tag_vec_t             grant;
+  logic                 grant_valid;
+  logic     [TAG_W-1:0] grant_tag;
+  logic                 grant_last;
+
+  always_comb begin
+    for (int i = 0; i < TAGS; i++) begin
+      deadline_hit[i] = (deadline[i] == tick_count);
+      expiring[i]     = timer_on[i] && deadline_hit[i];
+      pend_ready[i]   = pend[i] && (pend_met[i] || seq_reached(retired, pend_stamp[i]));
+    end
+  end
+
+  snd_rr_arb #(
+      .N(TAGS)
+  ) u_rel_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (pend_ready & ~{TAGS{ctl.flush}}),
+      .advance(1'b1),
+      .grant  (grant)
+  );
+
+  assign grant_valid = (pend_ready != '0) && !ctl.flush;
+  assign grant_last  = grant_valid && pend_last[grant_tag];
+
+  always_comb begin
+    grant_tag = '0;
+    for (int i = 0; i < TAGS; i++) begin
+      if (grant[i]) begin
+        grant_tag = TAG_W'($unsigned(i));
+      end
+    end
+  end
+
   // Merge with the tag's pending release
   logic                    old_valid;
   logic                    old_unmet;
@@ -411,7 +455,7 @@ module snd_cpl_tracker
   rel_status_e             acc_merged_status;
 
   assign old_valid = pend[e_tag];
-  assign old_unmet = old_valid && !pend_met[e_tag] && !seq_reached(retired, pend_stamp[e_tag]);
+  assign old_unmet = old_valid && !pend_ready[e_tag];
 
   always_comb begin
     if (!old_unmet) begin
@@ -433,33 +477,49 @@ module snd_cpl_tracker
   end
 
   // ===========================================================================
-  // Expiry, then release candidates
+  // Bypass of the accepted completion
   // ===========================================================================
-  tag_vec_t                      deadline_hit;
+  // Taken only when no pending release is granted. A completion whose tag
+  // expires in the same cycle stays pending, so the expiry merges with it.
+  logic     bypass;
+  tag_vec_t bypass_hit;
+
+  assign bypass     = acc_valid && acc_met && !(expiring[e_tag] && !acc_finish) && !grant_valid && !ctl.flush;
+  assign bypass_hit = bypass ? (tag_vec_t'(1) << e_tag) : '0;
+
+  // Release as loaded into the output register
+  logic             sel_valid;
+  logic [TAG_W-1:0] sel_tag;
+  logic             sel_last;
+
+  assign sel_valid = grant_valid || bypass;
+  assign sel_tag   = grant_valid ? grant_tag : e_tag;
+  assign sel_last  = grant_last || (bypass && acc_finish);
+
+  // ===========================================================================
+  // Pending releases after release, acceptance and expiry
+  // ===========================================================================
   tag_vec_t                      timeout;
   tag_vec_t                      cand_valid;
   tag_vec_t                      cand_met;
   tag_vec_t                      cand_last;
-  tag_vec_t                      cand_ready;
   rel_status_e                   cand_status   [TAGS];
   logic        [      SEQ_W-1:0] cand_stamp    [TAGS];
   logic        [RING_LINE_W-1:0] cand_next_line[TAGS];
 
   always_comb begin
     for (int i = 0; i < TAGS; i++) begin
-      deadline_hit[i]   = (deadline[i] == tick_count);
-
-      // Pending release as it stands
-      cand_valid[i]     = pend[i];
-      cand_met[i]       = pend_met[i] || seq_reached(retired, pend_stamp[i]);
+      // Pending release that stays
+      cand_valid[i]     = pend[i] && !grant[i];
+      cand_met[i]       = pend_ready[i];
       cand_last[i]      = pend_last[i];
       cand_status[i]    = pend_status[i];
       cand_stamp[i]     = pend_stamp[i];
       cand_next_line[i] = next_line[i];
 
-      // Accepted completion
+      // Accepted completion, behind the lines granted in this cycle
       if (acc_hit[i]) begin
-        cand_valid[i]     = 1'b1;
+        cand_valid[i]     = !bypass_hit[i];
         cand_met[i]       = acc_met;
         cand_last[i]      = acc_finish;
         cand_status[i]    = acc_merged_status;
@@ -468,7 +528,7 @@ module snd_cpl_tracker
       end
 
       // Expiry after acceptance, so a final completion stops the timer first
-      timeout[i] = timer_on[i] && deadline_hit[i] && !(acc_hit[i] && acc_finish);
+      timeout[i] = expiring[i] && !(acc_hit[i] && acc_finish);
       if (timeout[i]) begin
         cand_met[i]       = !cand_valid[i] || cand_met[i];
         cand_valid[i]     = 1'b1;
@@ -476,42 +536,12 @@ module snd_cpl_tracker
         cand_status[i]    = REL_TIMEOUT;
         cand_next_line[i] = end_line[i];
       end
-
-      cand_ready[i] = cand_valid[i] && cand_met[i] && !ctl.flush;
     end
   end
 
   // ===========================================================================
-  // Release selection
-  // ===========================================================================
-  tag_vec_t             grant;
-  logic                 sel_valid;
-  logic     [TAG_W-1:0] sel_tag;
-  logic                 sel_last;
-
-  snd_rr_arb #(
-      .N(TAGS)
-  ) u_rel_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (cand_ready),
-      .advance(1'b1),
-      .grant  (grant)
-  );
-
-  assign sel_valid = (cand_ready != '0);
-  assign sel_last  = sel_valid && cand_last[sel_tag];
-
-  always_comb begin
-    sel_tag = '0;
-    for (int i = 0; i < TAGS; i++) begin
-      if (grant[i]) begin
-        sel_tag = TAG_W'($unsigned(i));
-      end
-    end
-  end
-
   // Release output register
+  // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag.rel_valid  <= 1'b0;
@@ -523,13 +553,20 @@ module snd_cpl_tracker
       tag.rel_lines  <= '0;
     end else begin
       tag.rel_valid <= sel_valid;
-      if (sel_valid) begin
-        tag.rel_entry  <= entry[sel_tag];
-        tag.rel_write  <= is_write[sel_tag];
-        tag.rel_status <= cand_status[sel_tag];
-        tag.rel_last   <= cand_last[sel_tag];
-        tag.rel_line   <= rel_from[sel_tag];
-        tag.rel_lines  <= RING_SPAN_W'(cand_next_line[sel_tag] - rel_from[sel_tag]);
+      if (grant_valid) begin
+        tag.rel_entry  <= entry[grant_tag];
+        tag.rel_write  <= is_write[grant_tag];
+        tag.rel_status <= pend_status[grant_tag];
+        tag.rel_last   <= pend_last[grant_tag];
+        tag.rel_line   <= rel_from[grant_tag];
+        tag.rel_lines  <= RING_SPAN_W'(next_line[grant_tag] - rel_from[grant_tag]);
+      end else if (bypass) begin
+        tag.rel_entry  <= entry[e_tag];
+        tag.rel_write  <= is_write[e_tag];
+        tag.rel_status <= acc_merged_status;
+        tag.rel_last   <= acc_finish;
+        tag.rel_line   <= rel_from[e_tag];
+        tag.rel_lines  <= RING_SPAN_W'(acc_next_line - rel_from[e_tag]);
       end
     end
   end
@@ -542,7 +579,7 @@ module snd_cpl_tracker
     inflight_next   = inflight;
     timer_next      = timer_on;
     quarantine_next = quarantine;
-    pend_next       = cand_valid & ~grant;
+    pend_next       = cand_valid;
 
     for (int i = 0; i < TAGS; i++) begin
       if (alloc_hit[i]) begin
@@ -566,7 +603,7 @@ module snd_cpl_tracker
         timer_next[i]      = 1'b0;
         quarantine_next[i] = 1'b1;
       end
-      if (grant[i] && cand_last[i]) begin
+      if (sel_last && (sel_tag == TAG_W'($unsigned(i)))) begin
         inflight_next[i] = 1'b0;
       end
     end
@@ -584,6 +621,11 @@ module snd_cpl_tracker
       flush_wait_next = flush_wait;
     end
   end
+
+  // Tags in flight, from flops except the final select on a bypassed last release
+  logic [COUNT_W-1:0] count_kept;
+
+  assign count_kept = inflight_count + COUNT_W'(alloc_fire) - COUNT_W'(grant_last);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -607,8 +649,10 @@ module snd_cpl_tracker
       pend_last  <= cand_last;
       if (ctl.flush) begin
         inflight_count <= '0;
+      end else if (bypass && acc_finish) begin
+        inflight_count <= count_kept - 1'b1;
       end else begin
-        inflight_count <= inflight_count + COUNT_W'(alloc_fire) - COUNT_W'(sel_last);
+        inflight_count <= count_kept;
       end
     end
   end
@@ -630,8 +674,10 @@ module snd_cpl_tracker
         next_line[i] <= tag.alloc_line;
         end_line[i]  <= alloc_end;
         rel_from[i]  <= tag.alloc_line;
+      end else if (bypass_hit[i]) begin
+        rel_from[i] <= acc_next_line;
       end else if (grant[i]) begin
-        rel_from[i] <= cand_next_line[i];
+        rel_from[i] <= next_line[i];
       end
 
       if (acc_hit[i]) begin

@@ -382,6 +382,15 @@ async def wait_for(env, predicate, limit=2000):
     raise AssertionError("condition not reached")
 
 
+async def wait_device(env, device, limit=2000):
+    for _ in range(limit):
+        if not device.pending and not env.rx and not env.in_tlp:
+            return
+        device.poll()
+        await env.one_cycle()
+    raise AssertionError("device completions not sent")
+
+
 async def wait_alloc(env, req, limit=400):
     await wait_for(env, lambda: req.tag >= 0, limit)
 
@@ -705,6 +714,39 @@ async def fence_merge(dut):
     env.finish()
 
 
+@cocotb.test()
+async def release_meets_acceptance(dut):
+    """A completion accepted while its tag's older release leaves starts a new release after it."""
+    env = Env(dut, SEED + 10, rcb=64)
+    env.fence_auto = False
+    await env.start()
+    env.retired = 20
+    for no_wait in (False, True):
+        req = env.new_read(size=64, addr=0x7020)
+        await wait_txnp(env, req)
+        first, second = split_read_fixed(req, 32)
+        env.send(read_completion(req, *first, REQ_ID, env.rng), stamp=env.retired + 1)
+        await wait_for(env, lambda: not env.rx and not env.in_tlp)
+        await env.step(4)
+        assert not req.releases, "released before its fence"
+
+        # The fence meets the first part in the cycle the second part ends
+        meet = env.cycle + 4
+        while env.cycle < meet - 2:
+            await env.one_cycle()
+        cpl = read_completion(req, *second, REQ_ID, env.rng)
+        env.send(cpl, stamp=env.retired + 1, no_wait=no_wait)
+        await env.one_cycle()
+        env.retired += 1
+        await env.one_cycle()
+        assert cpl.eop_cycle == meet
+        await wait_for(env, lambda: req.freed)
+        got = [(r[0] - meet, r[4], r[6]) for r in req.releases]
+        assert got == [(1, 0, 2), (2, 1, 2)], got
+        await env.drain()
+    env.finish()
+
+
 def split_read_fixed(req, step):
     bounds = list(range(req.addr, req.addr + req.size, step)) + [req.addr + req.size]
     return list(zip(bounds[:-1], bounds[1:]))
@@ -716,6 +758,8 @@ async def late_after_timeout(dut):
     period = 20
     cto = 8
     env = Env(dut, SEED + 8, cto=cto, tick_period=period)
+    # Churn speed must not depend on the random fence, or it can outlast the quarantine
+    env.fence_auto = False
     await env.start()
     victim = env.new_read(size=32, addr=0x1000)
     await wait_txnp(env, victim)
@@ -744,7 +788,7 @@ async def late_after_timeout(dut):
     while tag in env.model.quarantine:
         device.poll()
         await env.one_cycle()
-    await wait_for(env, lambda: not device.pending and not env.rx and not env.in_tlp)
+    await wait_device(env, device)
     await env.drain()
 
     # Link down ends the quarantine at once
@@ -766,7 +810,7 @@ async def late_after_timeout(dut):
         device.poll()
         await env.one_cycle()
         reused = [c for c, t in env.alloc_log if t == victim.tag and c > back]
-    await wait_for(env, lambda: not device.pending and not env.rx and not env.in_tlp)
+    await wait_device(env, device)
     for _ in range(200):
         device.poll()
         await env.one_cycle()
