@@ -90,5 +90,13 @@ synth:
 mutants:
 	dv/mutants/run.sh
 
+# -----------------------------------------------------------------------------
+# SymbiYosys proofs
+# -----------------------------------------------------------------------------
+.PHONY: formal
+
+formal:
+	FORMAL_BUILD=$(abspath $(BUILD))/formal formal/run.sh
+
 clean:
 	rm -rf $(BUILD)
