@@ -1,0 +1,34 @@
+# =============================================================================
+# tracker_tags.sby
+# Every tag allocated and freed exactly once
+# =============================================================================
+
+[options]
+mode bmc
+depth 7
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SND_FV_TAG_COUNTS --top snd_cpl_tracker_fv snd_pkg.sv snd_cfg_if.sv snd_ctl_if.sv snd_tag_if.sv snd_rxc_if.sv snd_txnp_if.sv snd_fence_if.sv snd_err_if.sv snd_ram_2p.sv snd_rr_arb.sv snd_cpl_free_list.sv snd_cpl_ring.sv snd_cpl_tracker.sv snd_cpl_tracker_chk.sv snd_cpl_tracker_fv.sv
+hierarchy -top snd_cpl_tracker_fv
+blackbox snd_cpl_ring
+prep -top snd_cpl_tracker_fv
+
+[files]
+../rtl/pkg/snd_pkg.sv
+../rtl/if/snd_cfg_if.sv
+../rtl/if/snd_ctl_if.sv
+../rtl/if/snd_tag_if.sv
+../rtl/if/snd_rxc_if.sv
+../rtl/if/snd_txnp_if.sv
+../rtl/if/snd_fence_if.sv
+../rtl/if/snd_err_if.sv
+../rtl/lib/snd_ram_2p.sv
+../rtl/lib/snd_rr_arb.sv
+../rtl/tracker/snd_cpl_free_list.sv
+../rtl/tracker/snd_cpl_ring.sv
+../rtl/tracker/snd_cpl_tracker.sv
+../rtl/tracker/snd_cpl_tracker_chk.sv
+snd_cpl_tracker_fv.sv
