@@ -73,7 +73,9 @@ The CI entry point is `.ci/run`, which installs the packages and runs
 ## Measured results
 
 The following figures were measured on this revision. Each names the target
-that measured it.
+that measured it. Timing after synthesis is taken before placement, without
+wire parasitics, and with the reset input left untimed because it is not yet
+buffered.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -83,13 +85,26 @@ that measured it.
 | RX beats accepted during streaming DMA, per port | at least 94 % | 100 % on both ports | `make test` |
 | Every host request of two contained ports answered at the 60-beat cap | at most 128 cycles | 121 cycles | `make test` |
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
-| Clock, slow corner, worst setup slack after synthesis | 80 MHz | SYNTH_SLOW | `make synth` |
-| Clock, fast corner, worst setup slack after synthesis | 80 MHz | SYNTH_FAST | `make synth` |
-| Cells and area after synthesis | none | SYNTH_AREA | `make synth` |
+| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.252 ns | `make synth` |
+| Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.031 ns | `make synth` |
+| Cells and area after synthesis, 40 SRAM macros included | none | 272,526 cells, 9.01 mm2 | `make synth` |
 
 ## Known issues
 
-KNOWN_ISSUES
+The following items are open. Each is a missed target, a feature not yet
+built, a test finding not yet fixed, or a limit found by a model.
+
+| Item | Kind | Reason and best figure |
+|---|---|---|
+| Hold before placement | open until layout | flop to SRAM macro pins miss hold by up to 0.8 ns (slow) and 0.35 ns (fast) before clock tree synthesis; hold repair after the clock tree is expected to fix them, but `make pnr` has not been run |
+| `make pnr` and the gate-level netlist test | not built | the synthesized design has about 272,000 cells, so the layout must run unit by unit; no layout and no netlist simulation from X exist yet |
+| Coverage target (90 % of lines and branches) | not built | a coverage build of the top-level suite wrote no coverage file, because the cocotb Verilator embedding exits through `exit()` before the simulator's coverage write; no figure exists |
+| Formal proof `sched_credit` | test finding (F-1) | a TLP held in the scheduler's TX register while TX ready is low survives a two-cycle link down and is sent when the port comes up, against the new credit limits and with a tag the tracker has ended; the specification does not yet say whether the link model takes TX beats while `dl_up` is low |
+| Formal proof `sched_chk` | checker fault (F-2) | the scheduler checker takes a completion dropped on an inactive port for the completion held on TX and fails its ordering check; the same gap is in the simulation assertion `a_cpl_order` |
+| Bounded proofs | limit | the scheduler ordering (depth 10), tracker tags (depth 7) and receive window (depth 14) proofs are bounded, so full queues are left to simulation (`make formal`, results in `doc/formal.rst`) |
+| Mutation survivors m01, m14, m18, m20, m25, m28 | test findings | 24 of 30 deliberate test bugs are killed (`make mutants`); the six survivors need a new test or an equivalence proof, and `make mutants` is not yet part of CI because of them |
+| Late completion after the quarantine | limit (model MC-2) | a completion arriving more than one timeout period after its request expired, with a byte count and lower address that match a newer request on the reused tag value, is taken as that request's data (specification section 8.3) |
+| Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
 ## Packages
 
