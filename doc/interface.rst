@@ -181,8 +181,8 @@ beat sits in ``data[8*k+7:8*k]``.
 A transfer happens in every cycle with ``valid`` and ``ready`` high. On TX the
 block keeps ``valid`` high from the first beat of a TLP to its last, so the
 beats of one TLP have no gaps once the first is accepted, and beat contents
-never change while ``ready`` is low. On RX the link model may leave idle
-cycles between the beats of one TLP.
+never change while ``ready`` is low, except at a link down (section 11). On
+RX the link model may leave idle cycles between the beats of one TLP.
 
 ECRC is neither generated nor checked. A received TLP with TD set carries its
 digest as one extra DW after the payload, and that DW is discarded.
@@ -467,7 +467,9 @@ Assert_INTx and Deassert_INTx messages are fenced the same way and then set
 or clear the INTx level of their port and pin. A containment or link down of
 a port clears its INTx levels. ERR_COR, ERR_NONFATAL and
 ERR_FATAL messages are logged as errors (section 9) with their header, which
-holds the source ID. Every other message is discarded.
+holds the source ID. INTx messages must use Local routing and error
+messages Route to Root Complex routing, without data and with TC 0, and any
+other form is malformed. Every other message is discarded.
 
 7. Device Reads
 ===============
@@ -787,6 +789,11 @@ A link down of one port resets that port's transaction-layer state. Its
 queued requests are discarded, its outstanding host requests are answered
 with the contained response, its tags end, and its credits start again when
 the link returns. The other port is not affected.
+
+The link model takes no TX beat while ``dl_up`` is low. The TLP held on TX
+when a port's link goes down belongs to the old link, so the block withdraws
+it one cycle after the port sees the link down (two cycles after ``dl_up``
+falls) and discards the rest of its beats.
 
 12. Targets
 ===========
