@@ -103,7 +103,7 @@ cycle, and checks the modulo rule of section 3.2 of the interface
 specification.
 
 ``sched_order`` and ``sched_credit`` remove the checker's immediate forms,
-because ``sched_chk`` fails on them (section 5.2).
+which ``sched_chk`` proves on its own.
 
 3.2 Completion tracker
 ----------------------
@@ -184,15 +184,15 @@ Proof          Engine            Result       Depth      Time (s)
 cont_gate      abc pdr           pass         unbounded  2
 rx_credits     smtbmc bitwuzla   pass         unbounded  32
 rx_window      smtbmc bitwuzla   pass         14         136
-sched_chk      smtbmc bitwuzla   fail (F-2)   step 5     7
-sched_credit   smtbmc bitwuzla   fail (F-1)   step 5     7
-sched_order    smtbmc bitwuzla   pass         10         93
+sched_chk      smtbmc bitwuzla   pass         8          19
+sched_credit   smtbmc bitwuzla   pass         12         272
+sched_order    smtbmc bitwuzla   pass         10         66
 tracker_tags   smtbmc bitwuzla   pass         7          89
 =============  ================  ===========  =========  ========
 
-The run ends with 5 passed and 2 failed, so ``make formal`` exits non-zero
-until F-1 and F-2 are resolved. A bounded proof of depth D covers every
-behaviour of the first D cycles after reset.
+The run ends with 7 passed and 0 failed after the fixes of F-1 and F-2. A
+bounded proof of depth D covers every behaviour of the first D cycles after
+reset.
 
 5.2 Counterexamples
 -------------------
@@ -213,9 +213,11 @@ F-1    sched_credit   A CplD of 256 bytes is taken into the TX register     6
                       beyond the partner's limit, because the consumed
                       counters restart at that cycle and counted it in the
                       old window. The same happens to a request, which
-                      then also carries a tag the tracker has ended. The
-                      specification does not say whether the link model
-                      takes TX beats while the link is down.
+                      then also carries a tag the tracker has ended. It
+                      is resolved by the rule of section 11 of the
+                      interface specification, under which the TLP on TX
+                      and the rest of its beats are discarded at a link
+                      down.
 F-2    sched_chk      A completion with RO set is taken while RO_EN is      6
                       set, and TX holds it. The port is contained, and a
                       second completion, presented while inactive, is
@@ -225,7 +227,9 @@ F-2    sched_chk      A completion with RO set is taken while RO_EN is      6
                       records the dropped completion as the one on TX.
                       This is a fault of the checker (its concurrent form
                       has the same gap), not of the RTL. ``sched_order``
-                      passes the same case to its depth.
+                      passes the same case to its depth. The checker
+                      follows only a completion taken while the port is
+                      active and not flushed, which resolves it.
 =====  =============  ====================================================  =======
 
 6. Limits

@@ -265,8 +265,8 @@ module snd_ds_sched_fv
   // Posted TLPs queued and done
   // ===========================================================================
   // A posted TLP is queued at its last beat unless a flush or an inactive
-  // port met it. It is done when its first beat is taken on TX, or when a
-  // flush discards it before its first beat is presented.
+  // port met it. It is done when its first beat is taken on TX, when a
+  // flush discards it before its first beat is presented, or at a link down.
   logic             tx_hs;
   logic             tx_first;
   logic             tx_held_first;
@@ -301,7 +301,9 @@ module snd_ds_sched_fv
       end
 
       p_in <= p_in + CNT_W'(p_queue);
-      if (flush) begin
+      if (!link_up) begin
+        p_done <= p_in;
+      end else if (flush) begin
         p_done <= p_in - CNT_W'(tx_held_first && is_posted(tx.hdr));
       end else begin
         p_done <= p_done + CNT_W'(p_sent);
@@ -331,14 +333,16 @@ module snd_ds_sched_fv
       np_watch   <= 1'b0;
       np_ahead   <= '0;
     end else begin
-      if (flush) begin
+      if (!link_up) begin
+        np_waiting <= '0;
+      end else if (flush) begin
         np_waiting <= CNT_W'(tx_held_first && !is_posted(tx.hdr) && !is_cpl(tx.hdr));
       end else begin
         np_waiting <= np_waiting + CNT_W'(np_queue) - CNT_W'(np_sent);
       end
 
       if (np_watch) begin
-        if (np_sent && np_is_watched) begin
+        if (!link_up || (np_sent && np_is_watched)) begin
           np_watch <= 1'b0;
         end else if (flush) begin
           np_watch <= np_is_watched && tx_held_first && !is_posted(tx.hdr) && !is_cpl(tx.hdr);
@@ -400,10 +404,14 @@ module snd_ds_sched_fv
       cpl_watch   <= 1'b0;
       cpl_ahead   <= '0;
     end else begin
-      cpl_pending <= cpl_pending + CNT_W'(cpl_queue) - CNT_W'(cpl_sent);
+      if (!link_up) begin
+        cpl_pending <= '0;
+      end else begin
+        cpl_pending <= cpl_pending + CNT_W'(cpl_queue) - CNT_W'(cpl_sent);
+      end
 
       if (cpl_watch) begin
-        if (cpl_sent && cpl_is_watched) begin
+        if (!link_up || (cpl_sent && cpl_is_watched)) begin
           cpl_watch <= 1'b0;
         end else if (cpl_sent) begin
           cpl_ahead <= cpl_ahead - 1'b1;

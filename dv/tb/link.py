@@ -217,7 +217,8 @@ class LinkModel:
             if self.debug_window and self.debug_window[0] <= cycle <= self.debug_window[1]:
                 self.log.warning("link %d cycle %d: tx_valid %d tx_ready(driven) %d sop %d hdr %032x data %032x", self.port, cycle,
                                  int(self.tx_valid.value), tx_ready, int(self.tx_sop.value), int(self.tx_hdr.value), int(self.tx_data.value))
-            if in_reset:
+            # A link that is down takes no TX beat, and a TLP cut by it is lost
+            if in_reset or not self.up:
                 self.tx_current = None
                 self.tx_present = None
             elif int(self.tx_valid.value):
@@ -252,7 +253,7 @@ class LinkModel:
                 self._drive_limits()
 
             # Next cycle
-            tx_ready = 1 if (not in_reset and self.tx_pacer.go()) else 0
+            tx_ready = 1 if (not in_reset and self.up and self.tx_pacer.go()) else 0
             self.tx_ready.value = tx_ready
             rx_valid = self._rx_next(cycle, in_reset)
 

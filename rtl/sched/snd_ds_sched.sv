@@ -63,6 +63,7 @@ module snd_ds_sched
   // ===========================================================================
   logic link_up_q;
   logic link_rise;
+  logic link_ok;
   logic grant_ok;
   logic out_load;
   logic out_valid_q;
@@ -327,8 +328,9 @@ module snd_ds_sched
 
   // A new TLP starts once the last one has loaded its eop beat, and not in
   // the cycle the consumed counters restart
+  assign link_ok      = link_up_q && ctl.link_up;
   assign out_load     = !out_valid_q || tx.ready;
-  assign grant_ok     = (cur_q == CUR_NONE) && out_load && ctl.active && !ctl.flush && link_up_q;
+  assign grant_ok     = (cur_q == CUR_NONE) && out_load && ctl.active && !ctl.flush && link_ok;
 
   snd_rr_arb #(
       .N(SRCS)
@@ -363,24 +365,41 @@ module snd_ds_sched
   logic [TLP_DATA_W-1:0] out_data_q;
   logic [TLP_KEEP_W-1:0] out_keep_q;
 
-  // Started TLPs keep the register fed every cycle it can load
-  assign cont_p     = (cur_q == CUR_P) && out_load;
-  assign cont_cpl   = (cur_q == CUR_CPL) && out_load;
-  assign p_line_pop = p_take || (cont_p && p_line_valid);
-  // Completions presented to a port that has gone inactive are taken and
-  // dropped whole, so none is sent after the link returns
-  logic cpl_sink;
-  logic cpl_sink_q;
+  logic                  p_sink;
+  logic                  p_sink_q;
+  logic                  cpl_sink;
+  logic                  cpl_sink_q;
 
+  // Started TLPs keep the register fed every cycle it can load
+  assign cont_p     = (cur_q == CUR_P) && out_load && ctl.link_up;
+  assign cont_cpl   = (cur_q == CUR_CPL) && out_load && ctl.link_up;
+  assign p_line_pop = p_take || ((cont_p || p_sink) && p_line_valid);
+
+  // A link down discards the TLP on TX, which belongs to the old link. The
+  // rest of a started posted TLP is popped from its lines and dropped.
+  assign p_sink     = p_sink_q || ((cur_q == CUR_P) && !ctl.link_up);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_sink_q <= 1'b0;
+    end else begin
+      p_sink_q <= p_sink && !(p_line_valid && p_line_eop);
+    end
+  end
+
+  // Completions presented to a port that has gone inactive are taken and
+  // dropped whole, so none is sent after the link returns. So is the rest
+  // of a started completion at a link down.
   assign cpl.ready = cpl_take || cont_cpl || cpl_sink;
-  assign cpl_sink = (cur_q != CUR_CPL)
-                 && (cpl_sink_q || (cpl.valid && cpl.sop && (ctl.flush || !ctl.active)));
+  assign cpl_sink = ((cur_q == CUR_CPL) && !ctl.link_up)
+                 || ((cur_q != CUR_CPL)
+                 && (cpl_sink_q || (cpl.valid && cpl.sop && (ctl.flush || !ctl.active))));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cpl_sink_q <= 1'b0;
-    end else if (cpl_sink && cpl.valid) begin
-      cpl_sink_q <= !cpl.eop;
+    end else if (cpl_sink) begin
+      cpl_sink_q <= !(cpl.valid && cpl.eop);
     end
   end
 
@@ -427,6 +446,9 @@ module snd_ds_sched
       out_sop_q   <= 1'b0;
       out_eop_q   <= 1'b0;
       out_np_q    <= 1'b0;
+      cur_q       <= CUR_NONE;
+    end else if (!ctl.link_up) begin
+      out_valid_q <= 1'b0;
       cur_q       <= CUR_NONE;
     end else begin
       if (out_load) begin

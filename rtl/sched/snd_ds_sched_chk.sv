@@ -165,7 +165,9 @@ module snd_ds_sched_chk
         p_bad <= 1'b1;
       end
 
-      if (flush) begin
+      if (!link_up) begin
+        p_owed <= '0;
+      end else if (flush) begin
         p_owed <= OWED_W'(held_p);
       end else begin
         p_owed <= p_owed + OWED_W'(p_enq) - OWED_W'(p_sent);
@@ -202,7 +204,11 @@ module snd_ds_sched_chk
         sh_ahead[sh_wr] <= ahead_now;
       end
 
-      if (flush) begin
+      if (!link_up) begin
+        sh_rd    <= sh_rd + SH_PTR_W'(np_sent);
+        sh_wr    <= sh_rd + SH_PTR_W'(np_sent);
+        sh_count <= '0;
+      end else if (flush) begin
         // Only an NP already presented on TX survives a flush
         sh_rd    <= sh_rd + SH_PTR_W'(np_sent);
         sh_wr    <= sh_rd + SH_PTR_W'(np_sent) + SH_PTR_W'(held_np);
@@ -225,8 +231,11 @@ module snd_ds_sched_chk
   logic [OWED_W-1:0] cout_ahead;
   logic              cout_relaxed;
   logic              cpl_in_tlp;
+  logic              cpl_queued;
   logic              cpl_order_ok;
 
+  // A completion taken by an inactive or flushed port is dropped, not queued
+  assign cpl_queued   = cpl_hs && cpl_sop && active && !flush;
   assign cin_now      = cin_valid ? sat_dec(cin_ahead, p_sent) : ahead_now;
   assign cpl_order_ok = cout_valid && ((cout_ahead == '0) || cout_relaxed);
 
@@ -251,7 +260,9 @@ module snd_ds_sched_chk
         cin_valid <= 1'b0;
       end
 
-      if (cpl_hs && cpl_sop) begin
+      if (!link_up) begin
+        cout_valid <= 1'b0;
+      end else if (cpl_queued) begin
         cout_valid   <= 1'b1;
         cout_ahead   <= cin_now;
         cout_relaxed <= hdr_ro(cpl_hdr) && ro_en;
@@ -333,7 +344,7 @@ module snd_ds_sched_chk
   logic tx_in_tlp;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !link_up) begin
       tx_in_tlp <= 1'b0;
     end else if (tx_hs) begin
       tx_in_tlp <= !tx_eop;
@@ -344,8 +355,11 @@ module snd_ds_sched_chk
   // ===========================================================================
   // Handshakes
   // ===========================================================================
+  // A held beat may be withdrawn only after a cycle with the link down
   a_tx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=> tx_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && !tx_ready |=> (!tx_valid && !$past(
+      link_up
+  )) || (tx_valid && $stable(
       tx_sop
   ) && $stable(
       tx_eop
@@ -355,7 +369,7 @@ module snd_ds_sched_chk
       tx_keep
   ) && (!tx_sop || $stable(
       tx_hdr
-  )));
+  ))));
 
   a_p_hold :
   assert property (@(posedge clk) disable iff (!rst_n) p_valid && !p_ready |=> p_valid && $stable(
@@ -413,7 +427,7 @@ module snd_ds_sched_chk
   // TX framing
   // ===========================================================================
   a_tx_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_hs && !tx_eop |=> tx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_hs && !tx_eop && link_up |=> tx_valid);
 
   a_tx_sop :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> tx_sop == !tx_in_tlp);
@@ -458,7 +472,7 @@ module snd_ds_sched_chk
   a_cpl_order :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_sent |-> cpl_order_ok);
   a_cpl_one :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_hs && cpl_sop |-> !cout_valid || cpl_sent);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_queued |-> !cout_valid || cpl_sent);
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) tx_sop_hs |-> credit_ok);
 

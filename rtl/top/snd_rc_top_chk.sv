@@ -667,8 +667,9 @@ module snd_rc_top_chk
       end
     end
 
+    // A TLP cut short by a link down ends where its beats stop
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || !tx_valid[port]) begin
         in_tlp    <= 1'b0;
         remaining <= '0;
       end else if (take) begin
@@ -764,8 +765,11 @@ module snd_rc_top_chk
 `else
     // Beat framing. The held beat is kept in flops and compared directly,
     // because the simulator misfires $stable of a signal local to a generate
-    // block on its second instance.
+    // block on its second instance. A held beat may be withdrawn only when
+    // dl_up was low in one of the two cycles before, because the port's link
+    // state lags dl_up by one cycle.
     logic                  held_q;
+    logic                  drop_ok_q;
     logic                  held_sop_q;
     logic                  held_eop_q;
     logic [TLP_KEEP_W-1:0] held_keep_q;
@@ -774,6 +778,7 @@ module snd_rc_top_chk
 
     always_ff @(posedge clk) begin
       held_q      <= rst_n && tx_valid[port] && !tx_ready[port];
+      drop_ok_q   <= !dl_up[port] || !dl_up_prev;
       held_sop_q  <= tx_sop[port];
       held_eop_q  <= tx_eop[port];
       held_keep_q <= tx_keep[port];
@@ -782,17 +787,17 @@ module snd_rc_top_chk
     end
 
     tx_stable :
-    assert property (held_q |->
-      tx_valid[port] && (tx_sop[port] == held_sop_q) && (tx_eop[port] == held_eop_q) &&
-      (tx_keep[port] == held_keep_q) && (kept_data == held_data_q))
+    assert property (held_q |-> (!tx_valid[port] && drop_ok_q) ||
+      (tx_valid[port] && (tx_sop[port] == held_sop_q) && (tx_eop[port] == held_eop_q) &&
+      (tx_keep[port] == held_keep_q) && (kept_data == held_data_q)))
     else $error("port %0d: TX beat changed before ready", port);
 
     tx_header_stable :
-    assert property (held_q && held_sop_q |-> hdr == held_hdr_q)
+    assert property (held_q && held_sop_q |-> (!tx_valid[port] && drop_ok_q) || (hdr == held_hdr_q))
     else $error("port %0d: TX header changed before ready", port);
 
     tx_no_gap :
-    assert property (in_tlp |-> tx_valid[port])
+    assert property (in_tlp |-> tx_valid[port] || drop_ok_q)
     else $error("port %0d: TX gap inside a TLP", port);
 
     tx_sop_outside :

@@ -356,6 +356,10 @@ class Bench:
             self.stall_cycles.append(self.cycle)
         if int(d.txnp_valid.value):
             self.txnp.append(int(d.txnp_tag.value))
+        # A link down discards the TLP on TX
+        if not self.link_up and not valid:
+            self.tx_in_tlp = False
+            self.tx_cur = None
         if self.tx_in_tlp and not valid:
             m.errors.append(f"{self.cycle}: gap inside a TX TLP")
         if valid and ready:
@@ -626,6 +630,75 @@ async def flush_and_relink(dut):
     assert [k for _, k, _ in tb.model.sent[-5:]] == [P] * 5
     await tb.run(3)
     assert int(dut.idle.value) == 1
+
+
+@cocotb.test()
+async def link_down_discards_held(dut):
+    """A TLP held on TX at a link down is never sent, and the new link starts within its limits."""
+    tb = Bench(dut, 71)
+    rng = tb.rng
+    await tb.start()
+    tag = 0
+    # Held at its first beat, or cut after its first beat was sent
+    for case in ("cpl", "np", "p", "p_started", "cpl_started"):
+        tb.inf = [1] * 6
+        tb.ready_prob = 0.0
+        tb.auto_return = False
+        if case.startswith("cpl"):
+            tb.cpl_src.append(make_cpl(rng, 20 + tag, 64))
+        elif case == "np":
+            tb.np_src.append(make_np(rng, 20 + tag, 0x8000))
+        else:
+            tb.p_src.append(make_mwr(rng, 0x8100, 32))
+        ok = await tb.run_until(lambda: int(dut.tx_valid.value), 100)
+        assert ok, f"{case}: nothing presented on TX"
+        if case.endswith("started"):
+            tb.ready_prob = 1.0
+            await tb.run_until(lambda: tb.tx_in_tlp, 10)
+            tb.ready_prob = 0.0
+            await tb.run(2)
+            assert tb.tx_in_tlp and int(dut.tx_valid.value) and not int(dut.tx_sop.value), case
+            old = tb.tx_cur
+        else:
+            old = tb.model.queues[classify(int(dut.tx_hdr.value))][0][0]
+        sent = len(tb.model.sent)
+        txnp = len(tb.txnp)
+
+        # Surprise link down for two cycles, flushed and inactive
+        tb.flush_now = 1
+        tb.active = 0
+        tb.link_up = 0
+        await tb.step()
+        tb.flush_now = 0
+        await tb.step()
+        assert not int(dut.tx_valid.value), f"{case}: held TLP still presented with the link down"
+        tb.model.queues = {P: [], NP: [], CPL: []}
+        tb.model.p_done = tb.model.p_committed
+
+        # New link with small limits and slow returns
+        tb.inf = [0] * 6
+        tb.limits = [1, 4, 1, 1, 1, 4]
+        tb.auto_return = True
+        tb.return_delay = (20, 40)
+        tb.link_up = 1
+        tb.active = 1
+        tb.ready_prob = 0.7
+        tb.model.reset_credits()
+        tb.cpl_src.append(make_cpl(rng, 40 + tag, 16))
+        tb.cpl_src.append(make_cpl(rng, 41 + tag, 16))
+        tb.np_src.append(make_np(rng, 42 + tag, 0x8200))
+        tb.p_src.append(make_mwr(rng, 0x8300, 16))
+        tb.p_src.append(make_mwr(rng, 0x8400, 8))
+        ok = await tb.run_until(tb.drained, 600)
+        tb.check()
+        assert ok, f"{case}: traffic after the relink did not drain"
+        after = [t for _, _, t in tb.model.sent[sent:]]
+        assert old not in after, f"{case}: stale TLP sent after the relink"
+        assert len(after) == 5, f"{case}: {len(after)} TLPs sent after the relink"
+        assert 20 + tag not in tb.txnp[txnp:], f"{case}: stale request tag started"
+        await tb.run(3)
+        assert int(dut.idle.value) == 1, case
+        tag += 1
 
 
 @cocotb.test()
