@@ -185,14 +185,16 @@ cont_gate      abc pdr           pass         unbounded  2
 rx_credits     smtbmc bitwuzla   pass         unbounded  32
 rx_window      smtbmc bitwuzla   pass         14         136
 sched_chk      smtbmc bitwuzla   pass         8          19
-sched_credit   smtbmc bitwuzla   pass         12         272
+sched_credit   smtbmc bitwuzla   timeout      12         330
 sched_order    smtbmc bitwuzla   pass         10         66
 tracker_tags   smtbmc bitwuzla   pass         7          89
 =============  ================  ===========  =========  ========
 
-The run ends with 7 passed and 0 failed after the fixes of F-1 and F-2. A
-bounded proof of depth D covers every behaviour of the first D cycles after
-reset.
+The latest run, made while a synthesis ran on the same host, ends with 6
+passed and 1 failed: ``sched_credit`` reached the 330 s limit at depth 12
+and counts as failed. An earlier run of the same RTL on a quieter host
+passed it in 272 s. A bounded proof of depth D covers every behaviour of the
+first D cycles after reset.
 
 5.2 Counterexamples
 -------------------

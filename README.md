@@ -99,8 +99,7 @@ built, a test finding not yet fixed, or a limit found by a model.
 | Hold before placement | open until layout | flop to SRAM macro pins miss hold by up to 0.8 ns (slow) and 0.35 ns (fast) before clock tree synthesis; hold repair after the clock tree is expected to fix them, but `make pnr` has not been run |
 | `make pnr` and the gate-level netlist test | not built | the synthesized design has about 272,000 cells, so the layout must run unit by unit; no layout and no netlist simulation from X exist yet |
 | Coverage target (90 % of lines and branches) | not built | a coverage build of the top-level suite wrote no coverage file, because the cocotb Verilator embedding exits through `exit()` before the simulator's coverage write; no figure exists |
-| Formal proof `sched_credit` | test finding (F-1) | a TLP held in the scheduler's TX register while TX ready is low survives a two-cycle link down and is sent when the port comes up, against the new credit limits and with a tag the tracker has ended; the specification does not yet say whether the link model takes TX beats while `dl_up` is low |
-| Formal proof `sched_chk` | checker fault (F-2) | the scheduler checker takes a completion dropped on an inactive port for the completion held on TX and fails its ordering check; the same gap is in the simulation assertion `a_cpl_order` |
+| Formal proof `sched_credit` | time-out | the credit proof of the scheduler (depth 12) reached the 330 s limit in the latest `make formal` run, made with a synthesis on the same host; it passed in 272 s on the same RTL in an earlier run, so its depth must come down or its limit go up with a reason |
 | Bounded proofs | limit | the scheduler ordering (depth 10), tracker tags (depth 7) and receive window (depth 14) proofs are bounded, so full queues are left to simulation (`make formal`, results in `doc/formal.rst`) |
 | Mutation survivors m01, m14, m20, m25 | test findings | 26 of 30 deliberate test bugs are killed (`make mutants`); the four survivors need a new test or an equivalence proof, and `make mutants` is not yet part of CI because of them. By reading, m14 changes a default that appears unused once a request ends and m25 changes the reset value of `msi_data`, which is not observed while `msi_valid` is low (no proof run), while m20 marks the other port's posted data as read out and needs a test |
 | Release with `dl_up` already high again | open case | when a link model raises `dl_up` while `link_disable` is still high, the released port sees no rise of `dl_up`, stays contained until `dl_up` falls, and then needs a second release; a link in the Disabled state does not do this, and the specification does not cover it yet |
