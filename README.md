@@ -87,7 +87,7 @@ buffered.
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.252 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.031 ns | `make synth` |
-| Cells and area after synthesis, 40 SRAM macros included | none | 272,526 cells, 9.01 mm2 | `make synth` |
+| Cells and area after synthesis, 40 SRAM macros included | none | 272,168 cells, 9.01 mm2 | `make synth` |
 
 ## Known issues
 
