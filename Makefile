@@ -83,6 +83,30 @@ synth:
 	@$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py $(dir $(SYN_NET))mem.json | grep -E "^- "
 
 # -----------------------------------------------------------------------------
+# Unit layouts, IHP SG13G2 (UNIT=name runs one unit)
+# -----------------------------------------------------------------------------
+PNR_WORK  ?= $(abspath $(BUILD)/pnr)
+PNR_CORES ?= 3
+PNR_UNITS := host_decode dma_cplout dma_cplgen cont regs host_np dma_post host_wq \
+             dma_wr host_resp host_wr dma_rdq host_rd sched tracker rx dma_rd
+PNR_RUN   := $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+.PHONY: pnr pnr-check
+
+pnr:
+	@for unit in $(PNR_RUN); do \
+	  mkdir -p $(PNR_WORK)/$$unit; \
+	  $(MAKE) -C $(PNR_WORK)/$$unit -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$$unit \
+	    WORK_HOME=$(PNR_WORK)/$$unit NUM_CORES=$(PNR_CORES) finish \
+	    > $(PNR_WORK)/$$unit/flow.log 2>&1 || echo "$$unit: flow failed, see $(PNR_WORK)/$$unit/flow.log"; \
+	done
+	$(PYTHON) syn/pnr_check.py $(PNR_WORK) $(PNR_RUN)
+
+pnr-check:
+	$(PYTHON) syn/pnr_check.py $(PNR_WORK) $(PNR_RUN)
+
+# -----------------------------------------------------------------------------
 # Mutation run, one-line faults from dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
 .PHONY: mutants

@@ -1,0 +1,90 @@
+# =============================================================================
+# config.mk
+# Unit layout configuration, one unit selected by UNIT
+# =============================================================================
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+PNR_DIR := $(SND_ROOT)/syn/pnr
+UNIT    ?= regs
+
+# -----------------------------------------------------------------------------
+# Units: top module, SRAM master, macro count, standard-cell band height (um)
+# -----------------------------------------------------------------------------
+# Units with interface ports run inside a flat-port wrapper. The upstream DMA
+# bridge and the host bridge run as their sub-modules.
+UNIT_regs         = snd_pnr_regs
+UNIT_cont         = snd_pnr_cont
+UNIT_sched        = snd_pnr_sched   RM_IHPSG13_2P_64x32_c2          4 740
+UNIT_tracker      = snd_pnr_tracker RM_IHPSG13_2P_256x32_c2_bm_bist 4 560
+UNIT_rx           = snd_pnr_rx      RM_IHPSG13_2P_64x32_c2          8 600
+UNIT_rx_post_buf  = snd_pnr_rx_post_buf RM_IHPSG13_2P_64x32_c2      8 200
+UNIT_ds_pq        = snd_pnr_ds_pq   RM_IHPSG13_2P_64x32_c2          4 200
+UNIT_dma_post     = snd_dma_post
+UNIT_dma_wr       = snd_dma_wr
+UNIT_dma_rdq      = snd_dma_rdq
+UNIT_dma_rd       = snd_dma_rd      RM_IHPSG13_2P_512x32_c2_bm_bist 8 200
+UNIT_dma_cplgen   = snd_dma_cplgen
+UNIT_dma_cplout   = snd_dma_cplout
+UNIT_host_decode  = snd_host_decode
+UNIT_host_rd      = snd_host_rd
+UNIT_host_wq      = snd_host_wq
+UNIT_host_np      = snd_host_np
+UNIT_host_wr      = snd_host_wr
+UNIT_host_resp    = snd_host_resp
+
+UNIT_ROW := $(UNIT_$(UNIT))
+ifeq ($(strip $(UNIT_ROW)),)
+  $(error unknown UNIT $(UNIT))
+endif
+
+export DESIGN_NAME     = $(word 1,$(UNIT_ROW))
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES  += $(wildcard $(PNR_DIR)/snd_pnr_*.sv)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# The power ring sits between core and die, so the core starts 20 um inside.
+export CORE_MARGIN = 20
+export PDN_TCL     = $(PNR_DIR)/pdn.tcl
+
+PNR_MACRO := $(word 2,$(UNIT_ROW))
+ifneq ($(PNR_MACRO),)
+  # Macros in two rows facing a standard-cell band: the top row keeps its
+  # pin edge down and the bottom row is mirrored so its pins face up. Pins
+  # stay on the left and right edges because nothing routes vertically over
+  # a macro below Metal5.
+  export PNR_MACRO_COUNT  = $(word 3,$(UNIT_ROW))
+  export PNR_BAND         = $(word 4,$(UNIT_ROW))
+  export PNR_MACRO_GAP    = 20
+  export PNR_MACRO_INSET  = 10
+  PNR_MACRO_SIZE         := $(shell sed -n 's/^ *SIZE \([0-9.]*\) BY \([0-9.]*\) ;/\1 \2/p' \
+                              $(SRAM_DIR)/lef/$(PNR_MACRO).lef | head -1)
+  PNR_COLUMNS            := $(shell echo $$(( ($(PNR_MACRO_COUNT) + 1) / 2 )))
+  PNR_CORE               := $(shell echo $(PNR_MACRO_SIZE) | awk '{ \
+                              w = $(PNR_COLUMNS) * $$1 + ($(PNR_COLUMNS) - 1) * $(PNR_MACRO_GAP) \
+                                  + 2 * $(PNR_MACRO_INSET); \
+                              h = 2 * $$2 + 2 * $(PNR_MACRO_INSET) + $(PNR_BAND); \
+                              printf "%d %d", w + 1, h + 1 }')
+  export CORE_UTILIZATION =
+  export CORE_AREA        = $(CORE_MARGIN) $(CORE_MARGIN) \
+                            $(shell echo $(PNR_CORE) | awk '{ print $$1 + $(CORE_MARGIN), $$2 + $(CORE_MARGIN) }')
+  export DIE_AREA         = 0 0 \
+                            $(shell echo $(PNR_CORE) | awk '{ print $$1 + 2 * $(CORE_MARGIN), $$2 + 2 * $(CORE_MARGIN) }')
+  export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
+  export TAPCELL_TCL      = $(PNR_DIR)/tapcell.tcl
+  export PLACE_PINS_ARGS  = -exclude top:* -exclude bottom:* -min_distance 1 -min_distance_in_tracks
+endif
+
+export MACRO_PLACE_HALO = 20 20
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+export TNS_END_PERCENT = 100
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/unit_report.tcl

@@ -1,0 +1,7 @@
+# =============================================================================
+# tapcell.tcl
+# Rows cut around the macros and their halo
+# =============================================================================
+
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+cut_rows -halo_width_x $halo_x -halo_width_y $halo_y
