@@ -82,7 +82,9 @@ export MACRO_PLACE_HALO = 20 20
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
-export TNS_END_PERCENT = 100
+export TNS_END_PERCENT       = 100
+export PRE_CTS_TCL           = $(PNR_DIR)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(PNR_DIR)/repair.tcl
 
 # -----------------------------------------------------------------------------
 # Reports
