@@ -5,29 +5,32 @@
 
 module snd_cpl_free_list
   import snd_pkg::*;
-(
+#(
+    parameter int VALUES = NUM_TAG_VALUES
+) (
     input logic clk,
     input logic rst_n,
 
     // Allocation from the head
-    input  logic             pop,
-    output logic             not_empty,
-    output logic [TAG_W-1:0] head,
+    input  logic                      pop,
+    output logic                      not_empty,
+    output logic [$clog2(VALUES)-1:0] head,
 
     // Values off the list, and those not yet allowed back
-    input  logic [          NUM_TAG_VALUES-1:0] hold,
-    output logic [          NUM_TAG_VALUES-1:0] held,
-    output logic [$clog2(NUM_TAG_VALUES+1)-1:0] count
+    input  logic [          VALUES-1:0] hold,
+    output logic [          VALUES-1:0] held,
+    output logic [$clog2(VALUES+1)-1:0] count
 );
 
-  localparam int COUNT_W = $clog2(NUM_TAG_VALUES + 1);
+  localparam int VALUE_W = $clog2(VALUES);
+  localparam int COUNT_W = $clog2(VALUES + 1);
 
-  logic [         TAG_W-1:0] slot      [NUM_TAG_VALUES];
-  logic [         TAG_W-1:0] rd_ptr;
-  logic [         TAG_W-1:0] wr_ptr;
-  logic [NUM_TAG_VALUES-1:0] returning;
-  logic                      push;
-  logic [         TAG_W-1:0] push_tag;
+  logic [VALUE_W-1:0] slot      [VALUES];
+  logic [VALUE_W-1:0] rd_ptr;
+  logic [VALUE_W-1:0] wr_ptr;
+  logic [ VALUES-1:0] returning;
+  logic               push;
+  logic [VALUE_W-1:0] push_tag;
 
   assign not_empty = (count != '0);
   assign head      = slot[rd_ptr];
@@ -38,19 +41,19 @@ module snd_cpl_free_list
   always_comb begin
     push     = 1'b0;
     push_tag = '0;
-    for (int i = NUM_TAG_VALUES - 1; i >= 0; i--) begin
+    for (int i = VALUES - 1; i >= 0; i--) begin
       if (returning[i]) begin
         push     = 1'b1;
-        push_tag = TAG_W'($unsigned(i));
+        push_tag = VALUE_W'($unsigned(i));
       end
     end
   end
 
-  // List storage, reset to values 0 to 31 in order
+  // List storage, reset to every value in order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < NUM_TAG_VALUES; i++) begin
-        slot[i] <= TAG_W'($unsigned(i));
+      for (int i = 0; i < VALUES; i++) begin
+        slot[i] <= VALUE_W'($unsigned(i));
       end
     end else if (push) begin
       slot[wr_ptr] <= push_tag;
@@ -62,7 +65,7 @@ module snd_cpl_free_list
     if (!rst_n) begin
       rd_ptr <= '0;
       wr_ptr <= '0;
-      count  <= COUNT_W'(NUM_TAG_VALUES);
+      count  <= COUNT_W'(VALUES);
       held   <= '0;
     end else begin
       if (pop) begin
@@ -77,8 +80,8 @@ module snd_cpl_free_list
     end
   end
 
-  if (NUM_TAG_VALUES != (1 << TAG_W)) begin : g_bad_size
-    $error("snd_cpl_free_list: tag value space must fill TAG_W bits");
+  if (VALUES != (1 << VALUE_W)) begin : g_bad_size
+    $error("snd_cpl_free_list: tag values must fill their width");
   end
 
 endmodule

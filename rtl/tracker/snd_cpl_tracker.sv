@@ -6,7 +6,10 @@
 module snd_cpl_tracker
   import snd_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT      = 0,
+    parameter int NUM_TAGS  = NUM_TAG_VALUES,
+    parameter int IN_FLIGHT = TAGS_IN_FLIGHT,
+    parameter int TIMER_W   = TICK_COUNT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,8 +26,9 @@ module snd_cpl_tracker
     output logic          idle
 );
 
-  localparam int TAGS = NUM_TAG_VALUES;
-  localparam int COUNT_W = $clog2(TAGS_IN_FLIGHT + 1);
+  localparam int TAGS = NUM_TAGS;
+  localparam int TAG_BITS = $clog2(NUM_TAGS);
+  localparam int COUNT_W = $clog2(IN_FLIGHT + 1);
   localparam int FREE_W = $clog2(TAGS + 1);
   localparam int LEN_W = 11;
   localparam int BC_W = 12;
@@ -34,7 +38,7 @@ module snd_cpl_tracker
   localparam int SPAN_W = 7;
 
   localparam logic [MRD_BYTES_W-1:0] CFG_BYTES = MRD_BYTES_W'(4);
-  localparam logic [COUNT_W-1:0] MAX_IN_FLIGHT = COUNT_W'(TAGS_IN_FLIGHT);
+  localparam logic [COUNT_W-1:0] MAX_IN_FLIGHT = COUNT_W'(IN_FLIGHT);
   localparam logic [DW_IDX_W-1:0] BEAT_DWS = DW_IDX_W'(TLP_KEEP_W);
   localparam logic [31:0] CRS_VID_DATA = 32'hFFFF_0001;
 
@@ -49,20 +53,20 @@ module snd_cpl_tracker
   // ===========================================================================
   // Port modes and tick count
   // ===========================================================================
-  logic [            15:0] req_id;
-  rcb_e                    rcb;
-  logic                    crs_vis;
-  logic [       CTO_W-1:0] cto_us;
-  logic [       SEQ_W-1:0] retired;
-  logic [TICK_COUNT_W-1:0] tick_count;
-  logic [TICK_COUNT_W-1:0] next_deadline;
+  logic [       15:0] req_id;
+  rcb_e               rcb;
+  logic               crs_vis;
+  logic [  CTO_W-1:0] cto_us;
+  logic [  SEQ_W-1:0] retired;
+  logic [TIMER_W-1:0] tick_count;
+  logic [TIMER_W-1:0] next_deadline;
 
   assign req_id        = cfg.port[PORT].req_id;
   assign rcb           = cfg.port[PORT].rcb;
   assign crs_vis       = cfg.port[PORT].crs_vis;
   assign cto_us        = cfg.port[PORT].cto_us;
   assign retired       = fence.retired;
-  assign next_deadline = tick_count + TICK_COUNT_W'(cto_us) + 1'b1;
+  assign next_deadline = tick_count + TIMER_W'(cto_us) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,62 +80,68 @@ module snd_cpl_tracker
   // Per-tag table
   // ===========================================================================
   // Request state, reset
-  tag_vec_t                       inflight;
-  tag_vec_t                       live;
-  tag_vec_t                       timer_on;
-  tag_vec_t                       quarantine;
-  tag_vec_t                       flush_wait;
-  tag_vec_t                       pend;
-  tag_vec_t                       pend_met;
-  tag_vec_t                       pend_last;
+  tag_vec_t                      inflight;
+  tag_vec_t                      live;
+  tag_vec_t                      timer_on;
+  tag_vec_t                      quarantine;
+  tag_vec_t                      flush_wait;
+  tag_vec_t                      pend;
+  tag_vec_t                      pend_met;
+  tag_vec_t                      pend_last;
 
   // Request fields, written at allocation
-  tag_vec_t                       is_cfg;
-  tag_vec_t                       is_write;
-  tag_vec_t                       is_vid;
-  logic        [    RT_IDX_W-1:0] entry           [TAGS];
-  logic        [ MRD_BYTES_W-1:0] remain          [TAGS];
-  logic        [     LOWER_W-1:0] lower           [TAGS];
-  logic        [ RING_LINE_W-1:0] next_line       [TAGS];
-  logic        [ RING_LINE_W-1:0] end_line        [TAGS];
-  logic        [ RING_LINE_W-1:0] rel_from        [TAGS];
-  logic        [TICK_COUNT_W-1:0] deadline        [TAGS];
-  rel_status_e                    pend_status     [TAGS];
-  logic        [       SEQ_W-1:0] pend_stamp      [TAGS];
+  tag_vec_t                      is_cfg;
+  tag_vec_t                      is_write;
+  tag_vec_t                      is_vid;
+  logic        [   RT_IDX_W-1:0] entry           [TAGS];
+  logic        [MRD_BYTES_W-1:0] remain          [TAGS];
+  logic        [    LOWER_W-1:0] lower           [TAGS];
+  logic        [RING_LINE_W-1:0] next_line       [TAGS];
+  logic        [RING_LINE_W-1:0] end_line        [TAGS];
+  logic        [RING_LINE_W-1:0] rel_from        [TAGS];
+  logic        [    TIMER_W-1:0] deadline        [TAGS];
+  rel_status_e                   pend_status     [TAGS];
+  logic        [      SEQ_W-1:0] pend_stamp      [TAGS];
 
   // Next state of the control bits
-  tag_vec_t                       live_next;
-  tag_vec_t                       inflight_next;
-  tag_vec_t                       timer_next;
-  tag_vec_t                       quarantine_next;
-  tag_vec_t                       flush_wait_next;
-  tag_vec_t                       pend_next;
+  tag_vec_t                      live_next;
+  tag_vec_t                      inflight_next;
+  tag_vec_t                      timer_next;
+  tag_vec_t                      quarantine_next;
+  tag_vec_t                      flush_wait_next;
+  tag_vec_t                      pend_next;
 
   // ===========================================================================
   // Allocation
   // ===========================================================================
-  logic                           free_not_empty;
-  logic        [       TAG_W-1:0] free_head;
-  tag_vec_t                       free_held;
-  logic        [      FREE_W-1:0] free_count;
-  tag_vec_t                       free_hold;
-  logic        [     COUNT_W-1:0] inflight_count;
-  logic                           alloc_fire;
-  tag_vec_t                       alloc_hit;
-  logic        [      SPAN_W-1:0] alloc_span;
-  logic        [ RING_LINE_W-1:0] alloc_end;
+  logic                          free_not_empty;
+  logic        [   TAG_BITS-1:0] free_head;
+  tag_vec_t                      free_held;
+  logic        [     FREE_W-1:0] free_count;
+  tag_vec_t                      free_hold;
+  logic        [    COUNT_W-1:0] inflight_count;
+  logic                          alloc_fire;
+  tag_vec_t                      alloc_hit;
+  logic        [     SPAN_W-1:0] alloc_span;
+  logic        [RING_LINE_W-1:0] alloc_end;
 
   assign tag.alloc_ready = free_not_empty && (inflight_count < MAX_IN_FLIGHT);
-  assign tag.alloc_tag   = free_head;
   assign alloc_fire      = tag.alloc_valid && tag.alloc_ready;
   assign alloc_hit       = alloc_fire ? (tag_vec_t'(1) << free_head) : '0;
   assign free_hold       = inflight | quarantine | flush_wait;
 
-  // Ring lines from the 16-byte aligned start to the last byte
-  assign alloc_span      = SPAN_W'((11'(tag.alloc_lower[3:0]) + 11'(tag.alloc_bytes) + 11'd15) >> 4);
-  assign alloc_end       = tag.alloc_line + (tag.alloc_cfg ? RING_LINE_W'(1) : RING_LINE_W'(alloc_span));
+  always_comb begin
+    tag.alloc_tag               = '0;
+    tag.alloc_tag[TAG_BITS-1:0] = free_head;
+  end
 
-  snd_cpl_free_list u_free_list (
+  // Ring lines from the 16-byte aligned start to the last byte
+  assign alloc_span = SPAN_W'((11'(tag.alloc_lower[3:0]) + 11'(tag.alloc_bytes) + 11'd15) >> 4);
+  assign alloc_end  = tag.alloc_line + (tag.alloc_cfg ? RING_LINE_W'(1) : RING_LINE_W'(alloc_span));
+
+  snd_cpl_free_list #(
+      .VALUES(TAGS)
+  ) u_free_list (
       .clk      (clk),
       .rst_n    (rst_n),
       .pop      (alloc_fire),
@@ -148,7 +158,7 @@ module snd_cpl_tracker
   logic                          beat;
   logic                          sop_beat;
   logic                          eop_beat;
-  logic        [      TAG_W-1:0] sop_tag;
+  logic        [   TAG_BITS-1:0] sop_tag;
   logic        [            7:0] sop_tag_field;
   fmt_type_t                     sop_fmt_type;
   logic        [            2:0] sop_cpl_status;
@@ -176,7 +186,7 @@ module snd_cpl_tracker
   assign eop_beat       = rxc.valid && rxc.eop;
 
   assign sop_tag_field  = hdr_cpl_tag(rxc.hdr);
-  assign sop_tag        = sop_tag_field[TAG_W-1:0];
+  assign sop_tag        = sop_tag_field[TAG_BITS-1:0];
   assign sop_fmt_type   = hdr_fmt_type(rxc.hdr);
   assign sop_cpl_status = hdr_cpl_status(rxc.hdr);
   assign sop_bc         = hdr_cpl_byte_count(rxc.hdr);
@@ -200,8 +210,8 @@ module snd_cpl_tracker
   assign sop_size_ok = sop_is_last ? (BYTES_W'(sop_len) == sop_last_len) : sop_rcb_ok;
 
   always_comb begin
-    sop_expected = live[sop_tag] && (sop_tag_field[7:TAG_W] == '0) && (hdr_cpl_req_id(rxc.hdr) == req_id) &&
-        ((sop_fmt_type == FT_CPL) || (sop_fmt_type == FT_CPLD));
+    sop_expected = live[sop_tag] && (sop_tag_field[7:TAG_BITS] == '0) &&
+        (hdr_cpl_req_id(rxc.hdr) == req_id) && ((sop_fmt_type == FT_CPL) || (sop_fmt_type == FT_CPLD));
     sop_format_ok = 1'b1;
     sop_header_ok = 1'b1;
     sop_finish = 1'b1;
@@ -249,7 +259,7 @@ module snd_cpl_tracker
   // ===========================================================================
   // Completion in progress
   // ===========================================================================
-  logic        [      TAG_W-1:0] cur_tag;
+  logic        [   TAG_BITS-1:0] cur_tag;
   logic        [  TLP_HDR_W-1:0] cur_hdr;
   logic                          cur_alive;
   logic                          cur_header_ok;
@@ -265,7 +275,7 @@ module snd_cpl_tracker
   logic        [   DW_IDX_W-1:0] cur_dw;
 
   // Values seen at the last beat, from this beat or from the first one
-  logic        [      TAG_W-1:0] e_tag;
+  logic        [   TAG_BITS-1:0] e_tag;
   logic                          e_alive;
   logic                          e_header_ok;
   logic                          e_finish;
@@ -409,13 +419,13 @@ module snd_cpl_tracker
   // The arbiter sees flops only. A completion accepted in this cycle goes out
   // through the bypass below, which keeps the rxc header checks off the
   // arbiter and its wide select.
-  tag_vec_t             deadline_hit;
-  tag_vec_t             expiring;
-  tag_vec_t             pend_ready;
-  tag_vec_t             grant;
-  logic                 grant_valid;
-  logic     [TAG_W-1:0] grant_tag;
-  logic                 grant_last;
+  tag_vec_t                deadline_hit;
+  tag_vec_t                expiring;
+  tag_vec_t                pend_ready;
+  tag_vec_t                grant;
+  logic                    grant_valid;
+  logic     [TAG_BITS-1:0] grant_tag;
+  logic                    grant_last;
 
   always_comb begin
     for (int i = 0; i < TAGS; i++) begin
@@ -442,7 +452,7 @@ module snd_cpl_tracker
     grant_tag = '0;
     for (int i = 0; i < TAGS; i++) begin
       if (grant[i]) begin
-        grant_tag = TAG_W'($unsigned(i));
+        grant_tag = TAG_BITS'($unsigned(i));
       end
     end
   end
@@ -488,9 +498,9 @@ module snd_cpl_tracker
   assign bypass_hit = bypass ? (tag_vec_t'(1) << e_tag) : '0;
 
   // Release as loaded into the output register
-  logic             sel_valid;
-  logic [TAG_W-1:0] sel_tag;
-  logic             sel_last;
+  logic                sel_valid;
+  logic [TAG_BITS-1:0] sel_tag;
+  logic                sel_last;
 
   assign sel_valid = grant_valid || bypass;
   assign sel_tag   = grant_valid ? grant_tag : e_tag;
@@ -603,7 +613,7 @@ module snd_cpl_tracker
         timer_next[i]      = 1'b0;
         quarantine_next[i] = 1'b1;
       end
-      if (sel_last && (sel_tag == TAG_W'($unsigned(i)))) begin
+      if (sel_last && (sel_tag == TAG_BITS'($unsigned(i)))) begin
         inflight_next[i] = 1'b0;
       end
     end

@@ -5,7 +5,10 @@
 
 module snd_cpl_tracker_chk
   import snd_pkg::*;
-(
+#(
+    parameter int TAGS      = NUM_TAG_VALUES,
+    parameter int IN_FLIGHT = TAGS_IN_FLIGHT
+) (
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -19,30 +22,36 @@ module snd_cpl_tracker_chk
     input logic [MRD_BYTES_W-1:0] alloc_bytes,
 
     // Release selection inside the tracker and the registered release
-    input logic                          sel_valid,
-    input logic        [      TAG_W-1:0] sel_tag,
-    input logic                          sel_last,
-    input logic                          rel_valid,
-    input logic                          rel_last,
-    input logic        [RING_SPAN_W-1:0] rel_lines,
-    input rel_status_e                   rel_status,
+    input logic                           sel_valid,
+    input logic        [$clog2(TAGS)-1:0] sel_tag,
+    input logic                           sel_last,
+    input logic                           rel_valid,
+    input logic                           rel_last,
+    input logic        [ RING_SPAN_W-1:0] rel_lines,
+    input rel_status_e                    rel_status,
 
     // Tracker state
-    input logic [          NUM_TAG_VALUES-1:0] inflight,
-    input logic [          NUM_TAG_VALUES-1:0] quarantine,
-    input logic [          NUM_TAG_VALUES-1:0] flush_wait,
-    input logic [          NUM_TAG_VALUES-1:0] held,
-    input logic [$clog2(NUM_TAG_VALUES+1)-1:0] free_count,
-    input logic [$clog2(TAGS_IN_FLIGHT+1)-1:0] inflight_count,
-    input logic                                busy,
-    input logic                                idle,
+    input logic [               TAGS-1:0] inflight,
+    input logic [               TAGS-1:0] quarantine,
+    input logic [               TAGS-1:0] flush_wait,
+    input logic [               TAGS-1:0] held,
+    input logic [     $clog2(TAGS+1)-1:0] free_count,
+    input logic [$clog2(IN_FLIGHT+1)-1:0] inflight_count,
+    input logic [               TAGS-1:0] live,
+    input logic [               TAGS-1:0] timer_on,
+    input logic [               TAGS-1:0] pend,
+    input logic [               TAGS-1:0] pend_last,
+    input logic [       $clog2(TAGS)-1:0] list_slot     [TAGS],
+    input logic [       $clog2(TAGS)-1:0] list_rd,
+    input logic [       $clog2(TAGS)-1:0] list_wr,
+    input logic                           busy,
+    input logic                           idle,
 
     // Error events
     input err_vec_t err,
     input logic     err_hdr_valid
 );
 
-  localparam int TAGS = NUM_TAG_VALUES;
   localparam logic [MRD_BYTES_W-1:0] MAX_READ_BYTES = MRD_BYTES_W'(512);
   localparam err_vec_t TRK_ERRS = err_vec_t'((1 << ERR_MALFORMED) | (1 << ERR_UNEXP_CPL) |
                                              (1 << ERR_CPL_TIMEOUT));
@@ -120,7 +129,7 @@ module snd_cpl_tracker_chk
       if (sel_valid) begin
         assert (shadow[sel_tag]);
       end
-      assert (ones(shadow) <= TAGS_IN_FLIGHT);
+      assert (ones(shadow) <= IN_FLIGHT);
       assert (shadow == inflight);
       assert (ones(inflight) == int'(inflight_count));
       assert (ones(held) + int'(free_count) == TAGS);
@@ -153,7 +162,7 @@ module snd_cpl_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) sel_last |-> shadow[sel_tag]);
 
   a_max_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) ones(shadow) <= TAGS_IN_FLIGHT);
+  assert property (@(posedge clk) disable iff (!rst_n) ones(shadow) <= IN_FLIGHT);
 
   a_shadow_match :
   assert property (@(posedge clk) disable iff (!rst_n) shadow == inflight);
@@ -178,6 +187,49 @@ module snd_cpl_tracker_chk
   end
   /* verilator lint_on VARHIDDEN */
 
+  // Free list in slot order, each free value on it once and none held
+  localparam int TAG_BITS = $clog2(TAGS);
+  localparam int FREE_W = $clog2(TAGS + 1);
+
+  logic [TAGS-1:0] list_live;
+  logic            list_ok;
+
+  always_comb begin
+    list_ok = 1'b1;
+    for (int j = 0; j < TAGS; j++) begin
+      logic [TAG_BITS-1:0] offset;
+      offset       = TAG_BITS'(j) - list_rd;
+      list_live[j] = (FREE_W'(offset) < free_count) || (free_count == FREE_W'(TAGS));
+    end
+    for (int j = 0; j < TAGS; j++) begin
+      if (list_live[j] && held[list_slot[j]]) begin
+        list_ok = 1'b0;
+      end
+      for (int k = j + 1; k < TAGS; k++) begin
+        if (list_live[j] && list_live[k] && (list_slot[j] == list_slot[k])) begin
+          list_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_list_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ok);
+
+  a_list_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) list_wr == (list_rd + TAG_BITS'(free_count)));
+
+  a_hold_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ((inflight | quarantine | flush_wait) & ~held) == '0);
+
+  a_flush_wait_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (flush_wait & inflight) == '0);
+
+  // Request state only inside the tags in flight
+  a_state_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (((pend | live) & ~inflight) == '0) && ((timer_on & ~live) == '0) && ((pend & pend_last & live) == '0));
+
   // ===========================================================================
   // Release and allocation handshakes
   // ===========================================================================
@@ -201,7 +253,7 @@ module snd_cpl_tracker_chk
 
   a_ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_ready |-> (free_count != '0) && (int'(inflight_count) < TAGS_IN_FLIGHT));
+    alloc_ready |-> (free_count != '0) && (int'(inflight_count) < IN_FLIGHT));
 
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_ready |-> !$isunknown(alloc_tag));
@@ -230,7 +282,10 @@ module snd_cpl_tracker_chk
 
 endmodule
 
-bind snd_cpl_tracker snd_cpl_tracker_chk u_chk (
+bind snd_cpl_tracker snd_cpl_tracker_chk #(
+    .TAGS     (NUM_TAGS),
+    .IN_FLIGHT(IN_FLIGHT)
+) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (ctl.flush),
@@ -253,6 +308,13 @@ bind snd_cpl_tracker snd_cpl_tracker_chk u_chk (
     .held          (free_held),
     .free_count    (free_count),
     .inflight_count(inflight_count),
+    .live          (live),
+    .timer_on      (timer_on),
+    .pend          (pend),
+    .pend_last     (pend_last),
+    .list_slot     (u_free_list.slot),
+    .list_rd       (u_free_list.rd_ptr),
+    .list_wr       (u_free_list.wr_ptr),
     .busy          (tag.busy),
     .idle          (idle),
     .err           (err.err),
