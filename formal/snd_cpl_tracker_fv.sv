@@ -50,7 +50,12 @@ module snd_cpl_tracker_fv
   input logic [SEQ_W-1:0]       retired
 );
 
-  localparam int PORT = 0;
+  // Reduced pool, so that it fills, drains and reuses every value
+  localparam int PORT      = 0;
+  localparam int TAGS      = 4;
+  localparam int IN_FLIGHT = 2;
+  localparam int TIMER_W   = 3;
+  localparam int TAG_BITS  = $clog2(TAGS);
 
   snd_cfg_if   cfg ();
   snd_ctl_if   ctl ();
@@ -111,7 +116,10 @@ module snd_cpl_tracker_fv
   assign fence.retired = retired;
 
   snd_cpl_tracker #(
-    .PORT (PORT)
+    .PORT      (PORT),
+    .NUM_TAGS  (TAGS),
+    .IN_FLIGHT (IN_FLIGHT),
+    .TIMER_W   (TIMER_W)
   ) u_tracker (
     .clk   (clk),
     .rst_n (rst_n),
@@ -160,9 +168,7 @@ module snd_cpl_tracker_fv
   // Tag ownership
   // ===========================================================================
   // Own record of the tags in flight, from allocation to final release
-  localparam int TAGS   = NUM_TAG_VALUES;
   localparam int FREE_W = $clog2(TAGS + 1);
-  localparam int CNT_W  = $clog2(TAGS_IN_FLIGHT + 1);
 
   typedef logic [TAGS-1:0] tag_vec_t;
 
@@ -177,7 +183,7 @@ module snd_cpl_tracker_fv
 
   logic       alloc_fire;
   logic       release_fire;
-  logic [TAG_W-1:0] release_tag;
+  logic [TAG_BITS-1:0] release_tag;
   tag_vec_t   owned;
   tag_vec_t   held;
   tag_vec_t   hold;
@@ -204,12 +210,12 @@ module snd_cpl_tracker_fv
   end
 
   // Free list contents in slot order, every value off the list exactly once
-  logic [TAG_W-1:0] list_offset [TAGS];
+  logic [TAG_BITS-1:0] list_offset [TAGS];
   logic             list_live   [TAGS];
 
   always_comb begin
     for (int j = 0; j < TAGS; j++) begin
-      list_offset[j] = TAG_W'(j) - u_tracker.u_free_list.rd_ptr;
+      list_offset[j] = TAG_BITS'(j) - u_tracker.u_free_list.rd_ptr;
       list_live[j]   = (FREE_W'(list_offset[j]) < u_tracker.free_count) ||
                        (u_tracker.free_count == FREE_W'(TAGS));
     end
@@ -227,11 +233,8 @@ module snd_cpl_tracker_fv
       end
       assert (owned == u_tracker.inflight);
       assert (ones(held) + u_tracker.free_count == FREE_W'(TAGS));
-`ifdef SND_FV_TAG_COUNTS
-      // Counts in flight, left to the bounded run
-      assert (ones(owned) <= FREE_W'(TAGS_IN_FLIGHT));
+      assert (ones(owned) <= FREE_W'(IN_FLIGHT));
       assert (ones(u_tracker.inflight) == FREE_W'(u_tracker.inflight_count));
-`endif
 
       // Strengthening for induction
       assert ((u_tracker.pend & ~u_tracker.inflight) == '0);
@@ -242,7 +245,13 @@ module snd_cpl_tracker_fv
       assert (!u_tracker.cur_alive || u_tracker.live[u_tracker.cur_tag]);
       assert ((hold & ~held) == '0);
       assert (u_tracker.u_free_list.wr_ptr ==
-              TAG_W'(u_tracker.u_free_list.rd_ptr + TAG_W'(u_tracker.free_count)));
+              TAG_BITS'(u_tracker.u_free_list.rd_ptr + TAG_BITS'(u_tracker.free_count)));
+      assert (!u_tracker.cur_alive || (u_tracker.cur_status == REL_OK) || u_tracker.cur_finish);
+      for (int i = 0; i < TAGS; i++) begin
+        if (u_tracker.pend[i] && (u_tracker.pend_status[i] != REL_OK)) begin
+          assert (u_tracker.pend_last[i]);
+        end
+      end
       for (int j = 0; j < TAGS; j++) begin
         if (list_live[j]) begin
           assert (!held[u_tracker.u_free_list.slot[j]]);
@@ -256,4 +265,92 @@ module snd_cpl_tracker_fv
     end
   end
 
+  // ===========================================================================
+  // Ring lines of each request
+  // ===========================================================================
+  // Lines still to be written follow from the lower address and the bytes
+  // still expected, lines written but not released lie between rel_from and
+  // next_line, and the whole request spans at most 33 lines.
+  localparam int LINE_W = RING_LINE_W;
+  localparam logic [LINE_W-1:0] MAX_SPAN = LINE_W'(33);
+
+  function automatic logic [LINE_W-1:0] span(input logic [6:0] lower, input logic [MRD_BYTES_W-1:0] bytes);
+    return LINE_W'((11'(lower[3:0]) + 11'(bytes) + 11'd15) >> 4);
+  endfunction
+
+  always_comb begin
+    if (started && rst_n) begin
+      for (int i = 0; i < TAGS; i++) begin
+        if (u_tracker.inflight[i]) begin
+          assert (LINE_W'(u_tracker.end_line[i] - u_tracker.rel_from[i]) <= MAX_SPAN);
+          assert (LINE_W'(u_tracker.next_line[i] - u_tracker.rel_from[i]) <=
+                  LINE_W'(u_tracker.end_line[i] - u_tracker.rel_from[i]));
+          assert (u_tracker.pend[i] == (u_tracker.next_line[i] != u_tracker.rel_from[i]));
+          if (u_tracker.live[i]) begin
+            assert ((u_tracker.remain[i] != '0) && (u_tracker.remain[i] <= MRD_BYTES_W'(512)));
+            assert (LINE_W'(u_tracker.end_line[i] - u_tracker.next_line[i]) ==
+                    span(u_tracker.lower[i], u_tracker.remain[i]));
+          end else begin
+            assert (u_tracker.next_line[i] == u_tracker.end_line[i]);
+          end
+        end
+      end
+      if (u_tracker.cur_alive && u_tracker.cur_header_ok) begin
+        if (u_tracker.cur_finish) begin
+          assert (u_tracker.cur_next_line == u_tracker.end_line[u_tracker.cur_tag]);
+        end else begin
+          assert ((u_tracker.cur_remain != '0) && (u_tracker.cur_lower[3:0] == '0));
+          assert (LINE_W'(u_tracker.cur_next_line - u_tracker.next_line[u_tracker.cur_tag]) != '0);
+          assert (LINE_W'(u_tracker.end_line[u_tracker.cur_tag] - u_tracker.cur_next_line) ==
+                  span(u_tracker.cur_lower, u_tracker.cur_remain));
+          assert (u_tracker.cur_remain < u_tracker.remain[u_tracker.cur_tag]);
+        end
+      end
+    end
+  end
+
+`ifdef SND_FV_COVER
+  // ===========================================================================
+  // Reach of the reduced pool
+  // ===========================================================================
+  // Values that came back through quarantine or a flush, and the pool cycle
+  tag_vec_t from_quarantine;
+  tag_vec_t from_flush;
+  logic     was_full;
+  logic     drained_after_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      from_quarantine    <= '0;
+      from_flush         <= '0;
+      was_full           <= 1'b0;
+      drained_after_full <= 1'b0;
+    end else begin
+      from_quarantine <= from_quarantine | u_tracker.quarantine;
+      from_flush      <= from_flush | u_tracker.flush_wait;
+      if (alloc_fire) begin
+        from_quarantine[tag.alloc_tag[TAG_BITS-1:0]] <= 1'b0;
+        from_flush[tag.alloc_tag[TAG_BITS-1:0]]      <= 1'b0;
+      end
+      if (u_tracker.free_count == '0) begin
+        was_full <= 1'b1;
+      end
+      if (was_full && (u_tracker.free_count == FREE_W'(TAGS))) begin
+        drained_after_full <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      cover (u_tracker.free_count == '0);
+      cover ((u_tracker.free_count == '0) && (u_tracker.quarantine != '0) && (u_tracker.inflight_count == IN_FLIGHT));
+      cover (alloc_fire && from_quarantine[tag.alloc_tag[TAG_BITS-1:0]]);
+      cover (alloc_fire && from_flush[tag.alloc_tag[TAG_BITS-1:0]]);
+      cover (drained_after_full);
+      cover (drained_after_full && (u_tracker.free_count == '0));
+    end
+  end
+
+`endif
 endmodule

@@ -4,17 +4,19 @@
 # =============================================================================
 
 [options]
-mode bmc
-depth 7
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SND_FV_TAG_COUNTS --top snd_cpl_tracker_fv snd_pkg.sv snd_cfg_if.sv snd_ctl_if.sv snd_tag_if.sv snd_rxc_if.sv snd_txnp_if.sv snd_fence_if.sv snd_err_if.sv snd_ram_2p.sv snd_rr_arb.sv snd_cpl_free_list.sv snd_cpl_ring.sv snd_cpl_tracker.sv snd_cpl_tracker_chk.sv snd_cpl_tracker_fv.sv
+read_slang -D FORMAL --top snd_cpl_tracker_fv snd_pkg.sv snd_cfg_if.sv snd_ctl_if.sv snd_tag_if.sv snd_rxc_if.sv snd_txnp_if.sv snd_fence_if.sv snd_err_if.sv snd_ram_2p.sv snd_rr_arb.sv snd_cpl_free_list.sv snd_cpl_ring.sv snd_cpl_tracker.sv snd_cpl_tracker_chk.sv snd_cpl_tracker_fv.sv
 hierarchy -top snd_cpl_tracker_fv
 blackbox snd_cpl_ring
 prep -top snd_cpl_tracker_fv
+memory_map
+opt -fast
 
 [files]
 ../rtl/pkg/snd_pkg.sv
