@@ -53,6 +53,21 @@ module snd_host_bridge_chk
     input logic [NUM_PORTS-1:0]                cfgwr_room,
     input logic [NUM_PORTS-1:0][   WQ_IDX_W:0] cfgwr_count,
 
+    // Read tables
+    input logic    [NUM_PORTS-1:0]             cut,
+    input logic    [NUM_PORTS-1:0]             resp_ones,
+    input logic    [NUM_PORTS-1:0][RT_IDX_W:0] rt_tail,
+    input logic    [NUM_PORTS-1:0][RT_IDX_W:0] rt_issue,
+    input logic    [NUM_PORTS-1:0][RT_IDX_W:0] rt_head,
+    input logic    [NUM_PORTS-1:0]             rt_issue_adv,
+    input logic    [NUM_PORTS-1:0]             spl_valid,
+    input np_req_t [NUM_PORTS-1:0]             spl_req,
+    input logic    [NUM_PORTS-1:0]             rty_valid,
+    input np_req_t [NUM_PORTS-1:0]             rty_req,
+    input logic    [NUM_PORTS-1:0]             beat_valid,
+    input rbeat_t  [NUM_PORTS-1:0]             beat,
+    input logic    [NUM_PORTS-1:0]             beat_take,
+
     // Local answers and W path queues
     input logic                         lrd_alloc_valid,
     input logic                         lrd_ready,
@@ -247,6 +262,99 @@ module snd_host_bridge_chk
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && rready && rlast |-> (rd_ids[rid] != '0));
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> (wr_ids[bid] != '0));
 
+  // ===========================================================================
+  // Every read table entry answered exactly once, in order
+  // ===========================================================================
+  // Each entry keeps the ID, length and allocation number it was taken with,
+  // whether its requests are all issued, and whether containment met it.
+  localparam int STAMP_W = RT_IDX_W + 2;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_table
+    logic   [ RT_IDX_W-1:0] tail;
+    logic   [ RT_IDX_W-1:0] head;
+    logic   [ RT_IDX_W-1:0] issue;
+    logic                   retire;
+    logic   [ RT_DEPTH-1:0] live;
+    logic   [ RT_DEPTH-1:0] issued;
+    logic   [ RT_DEPTH-1:0] met_cut;
+    logic   [HOST_ID_W-1:0] id        [RT_DEPTH];
+    logic   [AXI_LEN_W-1:0] len       [RT_DEPTH];
+    logic   [  STAMP_W-1:0] stamp     [RT_DEPTH];
+    logic   [  STAMP_W-1:0] next_in;
+    logic   [  STAMP_W-1:0] next_out;
+    logic   [AXI_LEN_W-1:0] beats;
+    rkind_e                 contained;
+
+    assign tail      = rt_tail[p][RT_IDX_W-1:0];
+    assign head      = rt_head[p][RT_IDX_W-1:0];
+    assign issue     = rt_issue[p][RT_IDX_W-1:0];
+    assign retire    = beat_take[p] && beat[p].last;
+    assign contained = resp_ones[p] ? RK_ONES : RK_SLVERR;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        live     <= '0;
+        issued   <= '0;
+        met_cut  <= '0;
+        next_in  <= '0;
+        next_out <= '0;
+        beats    <= '0;
+      end else begin
+        if (cut[p]) begin
+          met_cut <= met_cut | live;
+        end
+        if (rt_issue_adv[p] || (retire && (rt_issue[p] == rt_head[p]))) begin
+          issued[issue] <= 1'b1;
+        end
+        if (beat_take[p]) begin
+          beats <= beats + 1'b1;
+        end
+        if (retire) begin
+          live[head] <= 1'b0;
+          next_out   <= next_out + 1'b1;
+          beats      <= '0;
+        end
+        if (rd_alloc_valid[p]) begin
+          live[tail]    <= 1'b1;
+          issued[tail]  <= 1'b0;
+          met_cut[tail] <= 1'b0;
+          id[tail]      <= ar_id;
+          len[tail]     <= ar_len;
+          stamp[tail]   <= next_in;
+          next_in       <= next_in + 1'b1;
+        end
+      end
+    end
+
+    a_rt_alloc_free :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_valid[p] |-> !live[tail]);
+
+    a_rt_beat_live :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[p] |-> live[head]);
+
+    a_rt_beat_id :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[p] |-> (beat[p].id == id[head]));
+
+    a_rt_beat_last :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_valid[p] |-> (beat[p].last == (beats == len[head])));
+
+    a_rt_order :
+    assert property (@(posedge clk) disable iff (!rst_n) retire |-> (stamp[head] == next_out));
+
+    a_rt_issue_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      spl_valid[p] |-> live[issue] && !issued[issue] && !met_cut[issue] && !cut[p] &&
+                       (spl_req[p].entry == issue));
+
+    a_rt_retry_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rty_valid[p] |-> live[head] && !met_cut[head] && (rty_req[p].entry == head));
+
+    a_rt_contained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid[p] && (met_cut[head] || cut[p]) |-> (beat[p].kind == contained));
+  end
+
 endmodule
 
 bind snd_host_bridge snd_host_bridge_chk u_chk (
@@ -292,6 +400,19 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .cfgwr_push({g_port[1].u_wq.cfgwr_valid, g_port[0].u_wq.cfgwr_valid}),
     .cfgwr_room(cfgwr_ready),
     .cfgwr_count({g_port[1].u_wq.u_cfg_fifo.count, g_port[0].u_wq.u_cfg_fifo.count}),
+    .cut(cut),
+    .resp_ones({port_cfg[1].resp_ones, port_cfg[0].resp_ones}),
+    .rt_tail({g_port[1].u_rd.tail_q, g_port[0].u_rd.tail_q}),
+    .rt_issue({g_port[1].u_rd.issue_q, g_port[0].u_rd.issue_q}),
+    .rt_head({g_port[1].u_rd.head_q, g_port[0].u_rd.head_q}),
+    .rt_issue_adv({g_port[1].u_rd.issue_adv, g_port[0].u_rd.issue_adv}),
+    .spl_valid(spl_valid),
+    .spl_req(spl_req),
+    .rty_valid(rty_valid),
+    .rty_req(rty_req),
+    .beat_valid(beat_valid),
+    .beat(beat),
+    .beat_take(beat_take),
     .lrd_alloc_valid(lrd_alloc_valid),
     .lrd_ready(lrd_ready),
     .lwr_alloc_valid(lwr_alloc_valid),

@@ -6,7 +6,10 @@
 module snd_host_rd
   import snd_pkg::*;
   import snd_host_pkg::*;
-(
+#(
+    parameter int DEPTH = RT_DEPTH,
+    parameter int LINES = RING_LINES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -59,24 +62,26 @@ module snd_host_rd
     output logic empty
 );
 
-  localparam int PTR_W = RT_IDX_W + 1;
-  localparam int RPTR_W = RING_LINE_W + 1;
+  localparam int IDX_W = $clog2(DEPTH);
+  localparam int PTR_W = IDX_W + 1;
+  localparam int LINE_W = $clog2(LINES);
+  localparam int RPTR_W = LINE_W + 1;
 
   // ===========================================================================
   // Read table
   // ===========================================================================
-  logic [  HOST_ID_W-1:0] rt_id        [RT_DEPTH];
-  logic [           63:0] rt_addr      [RT_DEPTH];
-  logic [BURST_OFF_W-1:0] rt_end       [RT_DEPTH];
-  logic [  AXI_LEN_W-1:0] rt_len       [RT_DEPTH];
-  logic [            2:0] rt_size      [RT_DEPTH];
-  logic [            3:0] rt_be        [RT_DEPTH];
-  logic [RING_LINE_W-1:0] rt_first_line[RT_DEPTH];
-  logic [            7:0] rt_lines     [RT_DEPTH];
-  logic [   RT_DEPTH-1:0] rt_cfg;
-  logic [   RT_DEPTH-1:0] rt_type1;
-  logic [   RT_DEPTH-1:0] rt_cont;
-  logic [   RT_DEPTH-1:0] rt_live;
+  logic [  HOST_ID_W-1:0] rt_id        [DEPTH];
+  logic [           63:0] rt_addr      [DEPTH];
+  logic [BURST_OFF_W-1:0] rt_end       [DEPTH];
+  logic [  AXI_LEN_W-1:0] rt_len       [DEPTH];
+  logic [            2:0] rt_size      [DEPTH];
+  logic [            3:0] rt_be        [DEPTH];
+  logic [RING_LINE_W-1:0] rt_first_line[DEPTH];
+  logic [            7:0] rt_lines     [DEPTH];
+  logic [      DEPTH-1:0] rt_cfg;
+  logic [      DEPTH-1:0] rt_type1;
+  logic [      DEPTH-1:0] rt_cont;
+  logic [      DEPTH-1:0] rt_live;
 
   logic [      PTR_W-1:0] count;
   logic [      PTR_W-1:0] tail_q;
@@ -87,21 +92,21 @@ module snd_host_rd
 
   assign count       = tail_q - head_q;
   assign empty       = (count == '0);
-  assign alloc_ready = (count != PTR_W'($unsigned(RT_DEPTH)));
+  assign alloc_ready = (count != PTR_W'($unsigned(DEPTH)));
   assign alloc_fire  = alloc_valid && alloc_ready;
   assign owed        = owed_q;
 
   always_comb begin
-    for (int i = 0; i < RT_DEPTH; i++) begin
-      logic [RT_IDX_W-1:0] offset;
-      offset     = RT_IDX_W'($unsigned(i)) - head_q[RT_IDX_W-1:0];
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [IDX_W-1:0] offset;
+      offset     = IDX_W'($unsigned(i)) - head_q[IDX_W-1:0];
       rt_live[i] = ({1'b0, offset} < count);
     end
   end
 
   always_comb begin
     id_hit = 1'b0;
-    for (int i = 0; i < RT_DEPTH; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       if (rt_live[i] && (rt_id[i] == query_id)) begin
         id_hit = 1'b1;
       end
@@ -127,19 +132,19 @@ module snd_host_rd
 
   always_ff @(posedge clk) begin
     if (alloc_fire) begin
-      rt_id[tail_q[RT_IDX_W-1:0]]   <= alloc_id;
-      rt_addr[tail_q[RT_IDX_W-1:0]] <= alloc_addr;
-      rt_end[tail_q[RT_IDX_W-1:0]]  <= alloc_end;
-      rt_len[tail_q[RT_IDX_W-1:0]]  <= alloc_len;
-      rt_size[tail_q[RT_IDX_W-1:0]] <= alloc_size;
-      rt_be[tail_q[RT_IDX_W-1:0]]   <= alloc_be;
+      rt_id[tail_q[IDX_W-1:0]]   <= alloc_id;
+      rt_addr[tail_q[IDX_W-1:0]] <= alloc_addr;
+      rt_end[tail_q[IDX_W-1:0]]  <= alloc_end;
+      rt_len[tail_q[IDX_W-1:0]]  <= alloc_len;
+      rt_size[tail_q[IDX_W-1:0]] <= alloc_size;
+      rt_be[tail_q[IDX_W-1:0]]   <= alloc_be;
     end
   end
 
   // ===========================================================================
   // MRd splitter
   // ===========================================================================
-  logic [   RT_IDX_W-1:0] ent;
+  logic [      IDX_W-1:0] ent;
   logic                   spl_has;
   logic                   spl_skip;
   logic                   spl_fresh_q;
@@ -151,11 +156,17 @@ module snd_host_rd
   logic [     RPTR_W-1:0] ring_alloc_q;
   logic [     RPTR_W-1:0] ring_free_q;
   logic [     RPTR_W-1:0] ring_room;
+  logic [RING_LINE_W-1:0] alloc_line;
 
-  assign ent       = issue_q[RT_IDX_W-1:0];
+  assign ent       = issue_q[IDX_W-1:0];
   assign spl_has   = (issue_q != tail_q);
   assign spl_cur   = spl_fresh_q ? {1'b0, rt_addr[ent][11:0]} : spl_cur_q;
-  assign ring_room = RPTR_W'($unsigned(RING_LINES)) - (ring_alloc_q - ring_free_q);
+  assign ring_room = RPTR_W'($unsigned(LINES)) - (ring_alloc_q - ring_free_q);
+
+  always_comb begin
+    alloc_line             = '0;
+    alloc_line[LINE_W-1:0] = ring_alloc_q[LINE_W-1:0];
+  end
 
   always_comb begin
     logic [BURST_OFF_W-1:0] mask;
@@ -182,7 +193,7 @@ module snd_host_rd
 
     spl_req       = '0;
     spl_req.entry = ent;
-    spl_req.line  = ring_alloc_q[RING_LINE_W-1:0];
+    spl_req.line  = alloc_line;
     if (rt_cfg[ent]) begin
       spl_req.kind    = NP_CFGRD;
       spl_req.type1   = rt_type1[ent];
@@ -209,7 +220,7 @@ module snd_host_rd
   // ===========================================================================
   // R engine
   // ===========================================================================
-  logic [   RT_IDX_W-1:0] h;
+  logic [      IDX_W-1:0] h;
   logic                   r_has;
   logic                   r_fresh_q;
   logic [           11:0] r_addr_q;
@@ -218,6 +229,7 @@ module snd_host_rd
   logic [           11:0] r_addr;
   logic [            7:0] r_off;
   logic [RING_LINE_W-1:0] r_line;
+  logic [     LINE_W-1:0] r_index;
   logic                   r_alloc_ok;
   logic                   r_cont;
   logic                   r_rel_hit;
@@ -228,8 +240,8 @@ module snd_host_rd
   logic                   r_free;
   logic                   r_retire;
 
-  logic [ RING_LINES-1:0] line_valid_q;
-  cst_e                   line_st       [RING_LINES];
+  logic [      LINES-1:0] line_valid_q;
+  cst_e                   line_st       [LINES];
 
   function automatic cst_e rel_cst(input rel_status_e status);
     case (status)
@@ -243,7 +255,7 @@ module snd_host_rd
     endcase
   endfunction
 
-  assign h          = head_q[RT_IDX_W-1:0];
+  assign h          = head_q[IDX_W-1:0];
   assign r_has      = (head_q != tail_q);
   assign r_addr     = r_fresh_q ? rt_addr[h][11:0] : r_addr_q;
   assign r_off      = r_fresh_q ? 8'd0 : r_off_q;
@@ -252,9 +264,10 @@ module snd_host_rd
   assign r_cont     = cut || rt_cont[h];
 
   // Release bypass, so a line released this cycle can be read at once
+  assign r_index    = r_line[LINE_W-1:0];
   assign r_rel_hit  = rel_valid && !cut && ((r_line - rel_line) < RING_LINE_W'(rel_lines));
-  assign r_seen     = r_alloc_ok && (line_valid_q[r_line] || r_rel_hit);
-  assign r_st       = line_valid_q[r_line] ? line_st[r_line] : rel_cst(rel_status);
+  assign r_seen     = r_alloc_ok && (line_valid_q[r_index] || r_rel_hit);
+  assign r_st       = line_valid_q[r_index] ? line_st[r_index] : rel_cst(rel_status);
 
   always_comb begin
     beat             = '0;
@@ -303,7 +316,7 @@ module snd_host_rd
   logic                   crs_due_q;
 
   assign crs_seen  = r_has && !r_cont && rt_cfg[h] && r_alloc_ok &&
-                     line_valid_q[r_line] && (line_st[r_line] == ST_CRS);
+                     line_valid_q[r_index] && (line_st[r_index] == ST_CRS);
   assign crs_again = (crs_count_q < crs_retry);
   assign rty_valid = crs_due_q && !cut;
 
@@ -342,16 +355,17 @@ module snd_host_rd
   // ===========================================================================
   // Ring line progress
   // ===========================================================================
-  logic [RING_LINES-1:0] line_set;
-  logic [RING_LINES-1:0] line_clear;
+  logic [LINES-1:0] line_set;
+  logic [LINES-1:0] line_clear;
 
   always_comb begin
-    for (int i = 0; i < RING_LINES; i++) begin
-      line_set[i] = rel_valid && !cut && ((RING_LINE_W'($unsigned(i)) - rel_line) < RING_LINE_W'(rel_lines));
+    for (int i = 0; i < LINES; i++) begin
+      line_set[i] = rel_valid && !cut &&
+          ((LINE_W'($unsigned(i)) - rel_line[LINE_W-1:0]) < LINE_W'(rel_lines));
     end
     line_clear = '0;
     if (r_free || (crs_seen && crs_again)) begin
-      line_clear[r_line] = 1'b1;
+      line_clear[r_index] = 1'b1;
     end
   end
 
@@ -365,13 +379,13 @@ module snd_host_rd
 
   // Retries exhausted turn the CRS into UR in place
   always_ff @(posedge clk) begin
-    for (int i = 0; i < RING_LINES; i++) begin
+    for (int i = 0; i < LINES; i++) begin
       if (line_set[i]) begin
         line_st[i] <= rel_cst(rel_status);
       end
     end
     if (crs_seen && !crs_again) begin
-      line_st[r_line] <= ST_UR;
+      line_st[r_index] <= ST_UR;
     end
   end
 
@@ -401,22 +415,22 @@ module snd_host_rd
       rt_cfg       <= '0;
       rt_type1     <= '0;
       rt_cont      <= '0;
-      for (int i = 0; i < RT_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         rt_first_line[i] <= '0;
         rt_lines[i]      <= '0;
       end
     end else begin
       // Allocation
       if (alloc_fire) begin
-        tail_q                         <= tail_q + 1'b1;
-        rt_cfg[tail_q[RT_IDX_W-1:0]]   <= alloc_cfg;
-        rt_type1[tail_q[RT_IDX_W-1:0]] <= alloc_type1;
-        rt_lines[tail_q[RT_IDX_W-1:0]] <= '0;
+        tail_q                      <= tail_q + 1'b1;
+        rt_cfg[tail_q[IDX_W-1:0]]   <= alloc_cfg;
+        rt_type1[tail_q[IDX_W-1:0]] <= alloc_type1;
+        rt_lines[tail_q[IDX_W-1:0]] <= '0;
       end
 
       // Sticky contained mark, new entries start clear
-      for (int i = 0; i < RT_DEPTH; i++) begin
-        if (alloc_fire && (tail_q[RT_IDX_W-1:0] == RT_IDX_W'($unsigned(i)))) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (alloc_fire && (tail_q[IDX_W-1:0] == IDX_W'($unsigned(i)))) begin
           rt_cont[i] <= 1'b0;
         end else if (cut && rt_live[i]) begin
           rt_cont[i] <= 1'b1;
@@ -428,7 +442,7 @@ module snd_host_rd
         ring_alloc_q  <= ring_alloc_q + RPTR_W'(spl_nlines);
         rt_lines[ent] <= rt_lines[ent] + 8'(spl_nlines);
         if (spl_fresh_q) begin
-          rt_first_line[ent] <= ring_alloc_q[RING_LINE_W-1:0];
+          rt_first_line[ent] <= alloc_line;
         end
         spl_cur_q <= spl_mend;
       end
