@@ -54,11 +54,8 @@ package snd_dma_pkg;
   // ===========================================================================
   // Read path
   // ===========================================================================
-  localparam int RD_IDX_W = 5;
-  localparam int RD_PTR_W = RD_IDX_W + 1;
   localparam int DW_ADDR_W = MEM_ADDR_W - 2;
   localparam int SLOT_W = 4;
-  localparam int SLOT_PTR_W = SLOT_W + 1;
   localparam int SLOT_LINE_W = 4;
   localparam int STAGE_LINE_W = 9;
   localparam int REGION_DW_W = 7;

@@ -6,7 +6,10 @@
 module snd_dma_rdq
   import snd_pkg::*;
   import snd_dma_pkg::*;
-(
+#(
+    parameter int SLOTS = SLOTS_PER_PORT,
+    parameter int RING  = DRD_RING
+) (
     input logic clk,
     input logic rst_n,
 
@@ -54,6 +57,11 @@ module snd_dma_rdq
     output logic idle
 );
 
+  localparam int SLOT_BITS = $clog2(SLOTS);
+  localparam int SLOT_PTR_BITS = SLOT_BITS + 1;
+  localparam int RING_IDX_W = $clog2(RING);
+  localparam int RING_PTR_W = RING_IDX_W + 1;
+
   typedef enum logic [1:0] {
     PLAN_IDLE   = 2'd0,
     PLAN_SEND   = 2'd1,
@@ -64,23 +72,23 @@ module snd_dma_rdq
   // ===========================================================================
   // Request capture
   // ===========================================================================
-  rd_entry_t                ring         [DRD_RING];
-  logic      [DRD_RING-1:0] met;
-  logic      [RD_PTR_W-1:0] alloc_ptr;
-  logic      [RD_PTR_W-1:0] walk_ptr;
-  logic      [RD_PTR_W-1:0] plan_ptr;
+  rd_entry_t                  ring         [RING];
+  logic      [      RING-1:0] met;
+  logic      [RING_PTR_W-1:0] alloc_ptr;
+  logic      [RING_PTR_W-1:0] walk_ptr;
+  logic      [RING_PTR_W-1:0] plan_ptr;
 
-  fmt_type_t                np_fmt;
-  logic      [        63:2] np_addr;
-  logic      [RD_LEN_W-1:0] np_dws;
-  logic      [         3:0] np_first_be;
-  logic      [         3:0] np_last_be;
-  logic      [         1:0] first_offset;
-  logic      [         1:0] first_top;
-  logic      [         1:0] last_top;
-  logic                     np_mem;
-  logic                     np_doorbell;
-  rd_entry_t                entry_in;
+  fmt_type_t                  np_fmt;
+  logic      [          63:2] np_addr;
+  logic      [  RD_LEN_W-1:0] np_dws;
+  logic      [           3:0] np_first_be;
+  logic      [           3:0] np_last_be;
+  logic      [           1:0] first_offset;
+  logic      [           1:0] first_top;
+  logic      [           1:0] last_top;
+  logic                       np_mem;
+  logic                       np_doorbell;
+  rd_entry_t                  entry_in;
 
   assign np_fmt = hdr_fmt_type(np_hdr);
   assign np_addr = hdr_addr(np_hdr) [63:2];
@@ -139,7 +147,7 @@ module snd_dma_rdq
 
   always_ff @(posedge clk) begin
     if (np_valid) begin
-      ring[alloc_ptr[RD_IDX_W-1:0]] <= entry_in;
+      ring[alloc_ptr[RING_IDX_W-1:0]] <= entry_in;
     end
   end
 
@@ -148,8 +156,8 @@ module snd_dma_rdq
     if (!rst_n) begin
       met <= '0;
     end else begin
-      for (int i = 0; i < DRD_RING; i++) begin
-        if (np_valid && (alloc_ptr[RD_IDX_W-1:0] == RD_IDX_W'(i))) begin
+      for (int i = 0; i < RING; i++) begin
+        if (np_valid && (alloc_ptr[RING_IDX_W-1:0] == RING_IDX_W'(i))) begin
           met[i] <= seq_reached(retired, np_stamp);
         end else if (seq_reached(retired, ring[i].stamp)) begin
           met[i] <= 1'b1;
@@ -163,35 +171,35 @@ module snd_dma_rdq
   // ===========================================================================
   // Staging slots
   // ===========================================================================
-  logic [    SLOT_PTR_W-1:0]                  slot_alloc;
-  logic [    SLOT_PTR_W-1:0]                  slot_free;
-  logic [SLOTS_PER_PORT-1:0]                  slot_done;
-  logic [SLOTS_PER_PORT-1:0]                  slot_error;
-  logic [SLOTS_PER_PORT-1:0][SLOT_LINE_W-1:0] slot_line;
-  logic                                       slot_room;
-  logic                                       slot_take;
-  logic                                       slot_fake;
-  logic                                       drain_free;
-  logic [               1:0]                  free_count;
+  logic [SLOT_PTR_BITS-1:0]                  slot_alloc;
+  logic [SLOT_PTR_BITS-1:0]                  slot_free;
+  logic [        SLOTS-1:0]                  slot_done;
+  logic [        SLOTS-1:0]                  slot_error;
+  logic [        SLOTS-1:0][SLOT_LINE_W-1:0] slot_line;
+  logic                                      slot_room;
+  logic                                      slot_take;
+  logic                                      slot_fake;
+  logic                                      drain_free;
+  logic [              1:0]                  free_count;
 
-  assign slot_room = (slot_alloc - slot_free) != SLOT_PTR_W'(SLOTS_PER_PORT);
-  assign r_line    = slot_line[r_slot];
+  assign slot_room = (slot_alloc - slot_free) != SLOT_PTR_BITS'(SLOTS);
+  assign r_line    = slot_line[r_slot[SLOT_BITS-1:0]];
 
   // ===========================================================================
   // AR walk
   // ===========================================================================
-  logic                 walk_busy;
-  logic [DW_ADDR_W-1:3] walk_addr;
-  logic [DW_ADDR_W-1:0] walk_end;
-  logic [DW_ADDR_W-1:0] region_next;
-  logic [DW_ADDR_W-1:0] region_end;
-  logic [          6:3] region_tail;
-  logic [ RD_IDX_W-1:0] walk_idx;
-  logic                 walk_plain;
-  logic                 walk_skip;
-  logic                 walk_start;
+  logic                  walk_busy;
+  logic [ DW_ADDR_W-1:3] walk_addr;
+  logic [ DW_ADDR_W-1:0] walk_end;
+  logic [ DW_ADDR_W-1:0] region_next;
+  logic [ DW_ADDR_W-1:0] region_end;
+  logic [           6:3] region_tail;
+  logic [RING_IDX_W-1:0] walk_idx;
+  logic                  walk_plain;
+  logic                  walk_skip;
+  logic                  walk_start;
 
-  assign walk_idx    = walk_ptr[RD_IDX_W-1:0];
+  assign walk_idx    = walk_ptr[RING_IDX_W-1:0];
   assign walk_plain  = !ring[walk_idx].unsup && !ring[walk_idx].zero;
   assign walk_skip   = !walk_busy && (walk_ptr != alloc_ptr) && !walk_plain;
   assign walk_start  = !walk_busy && (walk_ptr != alloc_ptr) && walk_plain && (met[walk_idx] || gate);
@@ -203,9 +211,13 @@ module snd_dma_rdq
   assign ar_req      = walk_busy && slot_room && !gate;
   assign ar_addr     = {walk_addr, 5'd0};
   assign ar_len      = region_tail - walk_addr[6:3];
-  assign ar_slot     = slot_alloc[SLOT_W-1:0];
   assign slot_fake   = walk_busy && slot_room && gate;
   assign slot_take   = ar_grant || slot_fake;
+
+  always_comb begin
+    ar_slot                = '0;
+    ar_slot[SLOT_BITS-1:0] = slot_alloc[SLOT_BITS-1:0];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -233,37 +245,37 @@ module snd_dma_rdq
   // ===========================================================================
   // Completion planner
   // ===========================================================================
-  plan_state_e                  plan_state;
-  logic        [          31:0] plan_dw0;
-  logic        [          31:0] plan_dw1;
-  logic        [ DW_ADDR_W-1:0] plan_base;
-  logic                         plan_wide;
-  logic                         plan_locked;
-  logic                         plan_zero;
-  logic        [  RD_IDX_W-1:0] head;
-  logic        [ DW_ADDR_W-1:0] plan_addr;
-  logic        [ DW_ADDR_W-1:0] plan_end;
-  logic        [      BC_W-1:0] plan_bc;
-  logic        [           6:0] plan_lower;
-  logic        [SLOT_PTR_W-1:0] plan_slot;
-  logic        [           2:0] plan_status;
-  logic                         plan_abort;
-  logic                         plan_load;
-  logic                         plan_release;
+  plan_state_e                     plan_state;
+  logic        [             31:0] plan_dw0;
+  logic        [             31:0] plan_dw1;
+  logic        [    DW_ADDR_W-1:0] plan_base;
+  logic                            plan_wide;
+  logic                            plan_locked;
+  logic                            plan_zero;
+  logic        [   RING_IDX_W-1:0] head;
+  logic        [    DW_ADDR_W-1:0] plan_addr;
+  logic        [    DW_ADDR_W-1:0] plan_end;
+  logic        [         BC_W-1:0] plan_bc;
+  logic        [              6:0] plan_lower;
+  logic        [SLOT_PTR_BITS-1:0] plan_slot;
+  logic        [              2:0] plan_status;
+  logic                            plan_abort;
+  logic                            plan_load;
+  logic                            plan_release;
 
-  logic        [ DW_ADDR_W-1:0] mps_end;
-  logic        [ DW_ADDR_W-1:0] cpl_end;
-  logic                         cpl_last;
-  logic        [  CPL_DW_W-1:0] cpl_dws;
-  logic        [           7:0] cpl_span;
-  logic                         cpl_cross;
-  logic                         cpl_region_end;
-  logic        [    SLOT_W-1:0] slot_next;
-  logic                         data_in;
-  logic                         data_bad;
-  logic        [ DW_ADDR_W-1:0] drain_next;
+  logic        [    DW_ADDR_W-1:0] mps_end;
+  logic        [    DW_ADDR_W-1:0] cpl_end;
+  logic                            cpl_last;
+  logic        [     CPL_DW_W-1:0] cpl_dws;
+  logic        [              7:0] cpl_span;
+  logic                            cpl_cross;
+  logic                            cpl_region_end;
+  logic        [    SLOT_BITS-1:0] slot_next;
+  logic                            data_in;
+  logic                            data_bad;
+  logic        [    DW_ADDR_W-1:0] drain_next;
 
-  assign head = plan_ptr[RD_IDX_W-1:0];
+  assign head = plan_ptr[RING_IDX_W-1:0];
   assign plan_load = (plan_state == PLAN_IDLE) && (plan_ptr != alloc_ptr) &&
                      ((plan_ptr != walk_ptr) || walk_busy) &&
                      (met[head] || gate);
@@ -284,16 +296,16 @@ module snd_dma_rdq
   assign cpl_span = 8'(plan_addr[REGION_DW_W-1:0]) + 8'(cpl_dws) - 8'd1;
   assign cpl_cross = cpl_span[REGION_DW_W];
   assign cpl_region_end = cpl_last || (cpl_end[REGION_DW_W-1:0] == '0);
-  assign slot_next = plan_slot[SLOT_W-1:0] + 1'b1;
-  assign data_in = slot_done[plan_slot[SLOT_W-1:0]] && (!cpl_cross || slot_done[slot_next]);
-  assign data_bad = slot_error[plan_slot[SLOT_W-1:0]] || (cpl_cross && slot_error[slot_next]);
+  assign slot_next = plan_slot[SLOT_BITS-1:0] + 1'b1;
+  assign data_in = slot_done[plan_slot[SLOT_BITS-1:0]] && (!cpl_cross || slot_done[slot_next]);
+  assign data_bad = slot_error[plan_slot[SLOT_BITS-1:0]] || (cpl_cross && slot_error[slot_next]);
   assign free_count = 2'(cpl_cross) + 2'(cpl_region_end);
   assign drain_next = {plan_addr[DW_ADDR_W-1:REGION_DW_W] + 1'b1, REGION_DW_W'(0)};
 
   // A drained slot is released only once the engine has released every
   // earlier slot of the port, which keeps the free pointer in order.
   assign drain_free = (plan_state == PLAN_DRAIN) && (plan_slot == slot_free) &&
-                      (slot_free != slot_alloc) && slot_done[plan_slot[SLOT_W-1:0]];
+                      (slot_free != slot_alloc) && slot_done[plan_slot[SLOT_BITS-1:0]];
 
   always_comb begin
     cpl_valid = 1'b0;
@@ -342,7 +354,7 @@ module snd_dma_rdq
     cpl_cmd.zero = (plan_state == PLAN_SINGLE) && plan_zero && !plan_abort;
     cpl_cmd.start = plan_addr[7:0];
     cpl_cmd.dws = cpl_dws;
-    cpl_cmd.slot = plan_slot[SLOT_W-1:0];
+    cpl_cmd.slot[SLOT_BITS-1:0] = plan_slot[SLOT_BITS-1:0];
     cpl_cmd.frees = (plan_state == PLAN_SEND) ? free_count : 2'd0;
     cpl_cmd.last = (plan_state == PLAN_SINGLE) || cpl_last;
   end
@@ -405,7 +417,7 @@ module snd_dma_rdq
             plan_addr  <= cpl_end;
             plan_bc    <= plan_bc + BC_W'(plan_lower[1:0]) - {4'd0, cpl_dws, 2'b00};
             plan_lower <= {cpl_end[4:0], 2'b00};
-            plan_slot  <= plan_slot + SLOT_PTR_W'(free_count);
+            plan_slot  <= plan_slot + SLOT_PTR_BITS'(free_count);
             if (cpl_last) begin
               plan_state <= PLAN_IDLE;
             end
@@ -472,31 +484,31 @@ module snd_dma_rdq
       slot_line  <= '0;
     end else begin
       if (slot_take) begin
-        slot_alloc                         <= slot_alloc + 1'b1;
-        slot_line[slot_alloc[SLOT_W-1:0]]  <= walk_addr[6:3];
-        slot_done[slot_alloc[SLOT_W-1:0]]  <= slot_fake;
-        slot_error[slot_alloc[SLOT_W-1:0]] <= slot_fake;
+        slot_alloc                            <= slot_alloc + 1'b1;
+        slot_line[slot_alloc[SLOT_BITS-1:0]]  <= walk_addr[6:3];
+        slot_done[slot_alloc[SLOT_BITS-1:0]]  <= slot_fake;
+        slot_error[slot_alloc[SLOT_BITS-1:0]] <= slot_fake;
       end
 
       if (r_valid) begin
-        slot_line[r_slot] <= slot_line[r_slot] + 1'b1;
+        slot_line[r_slot[SLOT_BITS-1:0]] <= slot_line[r_slot[SLOT_BITS-1:0]] + 1'b1;
         if (r_error) begin
-          slot_error[r_slot] <= 1'b1;
+          slot_error[r_slot[SLOT_BITS-1:0]] <= 1'b1;
         end
         if (r_last) begin
-          slot_done[r_slot] <= 1'b1;
+          slot_done[r_slot[SLOT_BITS-1:0]] <= 1'b1;
         end
       end
 
       if (slot_release) begin
-        slot_free                        <= slot_free + SLOT_PTR_W'(slot_release_count);
-        slot_done[slot_free[SLOT_W-1:0]] <= 1'b0;
+        slot_free                           <= slot_free + SLOT_PTR_BITS'(slot_release_count);
+        slot_done[slot_free[SLOT_BITS-1:0]] <= 1'b0;
         if (slot_release_count == 2'd2) begin
-          slot_done[slot_free[SLOT_W-1:0]+1'b1] <= 1'b0;
+          slot_done[slot_free[SLOT_BITS-1:0]+1'b1] <= 1'b0;
         end
       end else if (drain_free) begin
-        slot_free                        <= slot_free + 1'b1;
-        slot_done[slot_free[SLOT_W-1:0]] <= 1'b0;
+        slot_free                           <= slot_free + 1'b1;
+        slot_done[slot_free[SLOT_BITS-1:0]] <= 1'b0;
       end
     end
   end

@@ -6,7 +6,9 @@
 module snd_us_dma_chk
   import snd_pkg::*;
   import snd_dma_pkg::*;
-(
+#(
+    parameter int RD_IDX_W = $clog2(DRD_RING)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -83,7 +85,28 @@ module snd_us_dma_chk
     input logic [    NUM_PORTS-1:0]                     hdr_in_ready,
     input logic [    NUM_PORTS-1:0]                     hdr_pop,
     input logic [    NUM_PORTS-1:0]                     hdr_valid,
-    input logic [    NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_count
+    input logic [    NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_count,
+
+    // Staging slots
+    input logic     [NUM_PORTS-1:0][        SLOT_W-1:0] ar_slot,
+    input logic     [NUM_PORTS-1:0]                     r_valid,
+    input logic     [   SLOT_W-1:0]                     r_slot,
+    input logic                                         r_last,
+    input logic                                         m_axi_rvalid,
+    input logic                                         m_axi_rready,
+    input logic     [ MEM_ID_W-1:0]                     m_axi_rid,
+    input logic                                         m_axi_rlast,
+    input logic     [NUM_PORTS-1:0][          SLOT_W:0] slot_alloc,
+    input logic     [NUM_PORTS-1:0][          SLOT_W:0] slot_free,
+    input logic     [NUM_PORTS-1:0][          SLOT_W:0] plan_slot,
+    input logic     [NUM_PORTS-1:0]                     slot_take,
+    input logic     [NUM_PORTS-1:0]                     drain_free,
+    input logic     [NUM_PORTS-1:0][SLOTS_PER_PORT-1:0] slot_done,
+    input logic     [NUM_PORTS-1:0]                     slot_release,
+    input logic     [          1:0]                     slot_release_count,
+    input logic     [NUM_PORTS-1:0]                     plan_valid,
+    input logic     [NUM_PORTS-1:0]                     plan_grant,
+    input cpl_cmd_t [NUM_PORTS-1:0]                     plan_cmd
 );
 
   localparam int AW_QUEUE = 64;
@@ -352,6 +375,128 @@ module snd_us_dma_chk
     assert property (@(posedge clk) disable iff (!rst_n) hdr_count[p] <= CPL_HDR_CNT_W'(CPL_HDRS));
   end
 
+  // ===========================================================================
+  // Staging slots owned by one read and freed exactly once
+  // ===========================================================================
+  // Memory side, an ARID is reused only after the RLAST of its last read
+  logic [(1 << MEM_ID_W)-1:0] axi_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi_busy <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        axi_busy[m_axi_rid] <= 1'b0;
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        axi_busy[m_axi_arid] <= 1'b1;
+      end
+    end
+  end
+
+  a_arid_free :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && m_axi_arready |-> !axi_busy[m_axi_arid]);
+
+  a_rid_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |-> axi_busy[m_axi_rid]);
+
+  // Slot side, held from the AR or its stand-in until release, in flight
+  // from the AR to the RLAST seen by the slot owner
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slot
+    typedef logic [SLOTS_PER_PORT-1:0] slot_vec_t;
+
+    logic      [SLOT_W-1:0] alloc_index;
+    logic      [SLOT_W-1:0] free_index;
+    logic      [SLOT_W-1:0] free_second;
+    logic      [  SLOT_W:0] used;
+    logic      [  SLOT_W:0] planned;
+    logic      [       2:0] pending;
+    slot_vec_t              release_hit;
+    slot_vec_t              window;
+    slot_vec_t              consumed;
+    slot_vec_t              held;
+    slot_vec_t              in_flight;
+
+    assign alloc_index = slot_alloc[p][SLOT_W-1:0];
+    assign free_index  = slot_free[p][SLOT_W-1:0];
+    assign free_second = free_index + 1'b1;
+    assign used        = slot_alloc[p] - slot_free[p];
+    assign planned     = plan_slot[p] - slot_free[p];
+
+    always_comb begin
+      release_hit = '0;
+      if (slot_release[p]) begin
+        release_hit[free_index] = 1'b1;
+        if (slot_release_count == 2'd2) begin
+          release_hit[free_second] = 1'b1;
+        end
+      end else if (drain_free[p]) begin
+        release_hit[free_index] = 1'b1;
+      end
+
+      for (int s = 0; s < SLOTS_PER_PORT; s++) begin
+        logic [SLOT_W-1:0] offset;
+        offset      = SLOT_W'(s) - free_index;
+        window[s]   = {1'b0, offset} < used;
+        consumed[s] = {1'b0, offset} < planned;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held      <= '0;
+        in_flight <= '0;
+        pending   <= '0;
+      end else begin
+        held <= held & ~release_hit;
+        if (slot_take[p]) begin
+          held[alloc_index] <= 1'b1;
+        end
+        if (r_valid[p] && r_last) begin
+          in_flight[r_slot] <= 1'b0;
+        end
+        if (ar_grant[p]) begin
+          in_flight[alloc_index] <= 1'b1;
+        end
+        pending <= pending + ((plan_grant[p] && plan_cmd[p].data) ? 3'(plan_cmd[p].frees) : 3'd0) -
+                   (slot_release[p] ? 3'(slot_release_count) : 3'd0);
+      end
+    end
+
+    a_slot_take_free :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_take[p] |-> !held[alloc_index] && !in_flight[alloc_index]);
+
+    a_slot_arid :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_grant[p] |-> (ar_slot[p] == alloc_index));
+
+    a_slot_release_held :
+    assert property (@(posedge clk) disable iff (!rst_n) (release_hit & ~held) == '0);
+
+    a_slot_release_drained :
+    assert property (@(posedge clk) disable iff (!rst_n) (release_hit & in_flight) == '0);
+
+    a_slot_release_single :
+    assert property (@(posedge clk) disable iff (!rst_n) !(slot_release[p] && drain_free[p]));
+
+    a_slot_read_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid[p] && plan_cmd[p].data |-> held[plan_cmd[p].slot] && !in_flight[plan_cmd[p].slot]);
+
+    a_slot_window :
+    assert property (@(posedge clk) disable iff (!rst_n) (used <= (SLOT_W + 1)'(SLOTS_PER_PORT)) && (held == window));
+
+    a_slot_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((slot_done[p] & ~held) == '0) && ((slot_done[p] & in_flight) == '0) &&
+      (((held & ~in_flight) & ~slot_done[p]) == '0));
+
+    a_slot_consumed :
+    assert property (@(posedge clk) disable iff (!rst_n) (planned <= used) && ((consumed & ~slot_done[p]) == '0));
+
+    a_slot_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) planned == (SLOT_W + 1)'(pending));
+  end
+
   a_order_depth :
   assert property (@(posedge clk) disable iff (!rst_n) order_count <= 3'(WORDER_DEPTH));
 
@@ -361,73 +506,92 @@ module snd_us_dma_chk
 endmodule
 
 bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_bid     (m_axi_bid),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready),
-    .m_axi_arid    (m_axi_arid),
-    .m_axi_araddr  (m_axi_araddr),
-    .m_axi_arlen   (m_axi_arlen),
-    .m_axi_arsize  (m_axi_arsize),
-    .m_axi_arburst (m_axi_arburst),
-    .msi_valid     (msi_valid),
-    .msi_ready     (msi_ready),
-    .msi_port      (msi_port),
-    .msi_rid       (msi_rid),
-    .msi_offset    (msi_offset),
-    .msi_data      (msi_data),
-    .intx          (intx),
-    .gate          (gate),
-    .flush         (flush),
-    .post_valid    (post_valid),
-    .post_ready    (post_ready),
-    .post_free     (post_free),
-    .retired       (retired),
-    .np_valid      (np_valid),
-    .np_stamp      (np_stamp),
-    .np_free       (np_free),
-    .cpl_valid     (cpl_valid),
-    .cpl_ready     (cpl_ready),
-    .cpl_sop       (cpl_sop),
-    .cpl_eop       (cpl_eop),
-    .cpl_hdr       (cpl_hdr),
-    .cpl_data      (cpl_data),
-    .cpl_keep      (cpl_keep),
-    .outstanding   (outstanding),
-    .wr_rd_en      (wr_rd_en),
-    .msi_rd_en     (msi_rd_en),
-    .ar_grant      (ar_grant),
-    .walk_idx      ({g_read[1].u_rdq.walk_idx, g_read[0].u_rdq.walk_idx}),
-    .cmd_count     ({g_post[1].u_post.cmd_count, g_post[0].u_post.cmd_count}),
-    .resp_take     (resp_valid),
-    .resp_in_ready ({g_post[1].u_post.resp_in_ready, g_post[0].u_post.resp_in_ready}),
-    .resp_out_valid({g_post[1].u_post.resp_out_valid, g_post[0].u_post.resp_out_valid}),
-    .resp_count    ({g_post[1].u_post.resp_count, g_post[0].u_post.resp_count}),
-    .resp_push     (wr_cmd_taken),
-    .order_count   (u_wr.order_count),
-    .skid_push     (u_wr.read_valid),
-    .skid_in_ready (u_wr.skid_in_ready),
-    .beat_push     (beat_push),
-    .beat_in_ready ({g_read[1].u_cplout.beat_in_ready, g_read[0].u_cplout.beat_in_ready}),
-    .beat_count    ({g_read[1].u_cplout.beat_count, g_read[0].u_cplout.beat_count}),
-    .hdr_push      (hdr_push),
-    .hdr_in_ready  ({g_read[1].u_cplout.hdr_in_ready, g_read[0].u_cplout.hdr_in_ready}),
-    .hdr_pop       (hdr_pop),
-    .hdr_valid     ({g_read[1].u_cplout.hdr_valid, g_read[0].u_cplout.hdr_valid}),
-    .hdr_count     ({g_read[1].u_cplout.hdr_count, g_read[0].u_cplout.hdr_count})
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awburst     (m_axi_awburst),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .m_axi_bid         (m_axi_bid),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_arid        (m_axi_arid),
+    .m_axi_araddr      (m_axi_araddr),
+    .m_axi_arlen       (m_axi_arlen),
+    .m_axi_arsize      (m_axi_arsize),
+    .m_axi_arburst     (m_axi_arburst),
+    .msi_valid         (msi_valid),
+    .msi_ready         (msi_ready),
+    .msi_port          (msi_port),
+    .msi_rid           (msi_rid),
+    .msi_offset        (msi_offset),
+    .msi_data          (msi_data),
+    .intx              (intx),
+    .gate              (gate),
+    .flush             (flush),
+    .post_valid        (post_valid),
+    .post_ready        (post_ready),
+    .post_free         (post_free),
+    .retired           (retired),
+    .np_valid          (np_valid),
+    .np_stamp          (np_stamp),
+    .np_free           (np_free),
+    .cpl_valid         (cpl_valid),
+    .cpl_ready         (cpl_ready),
+    .cpl_sop           (cpl_sop),
+    .cpl_eop           (cpl_eop),
+    .cpl_hdr           (cpl_hdr),
+    .cpl_data          (cpl_data),
+    .cpl_keep          (cpl_keep),
+    .outstanding       (outstanding),
+    .wr_rd_en          (wr_rd_en),
+    .msi_rd_en         (msi_rd_en),
+    .ar_grant          (ar_grant),
+    .walk_idx          ({g_read[1].u_rdq.walk_idx, g_read[0].u_rdq.walk_idx}),
+    .cmd_count         ({g_post[1].u_post.cmd_count, g_post[0].u_post.cmd_count}),
+    .resp_take         (resp_valid),
+    .resp_in_ready     ({g_post[1].u_post.resp_in_ready, g_post[0].u_post.resp_in_ready}),
+    .resp_out_valid    ({g_post[1].u_post.resp_out_valid, g_post[0].u_post.resp_out_valid}),
+    .resp_count        ({g_post[1].u_post.resp_count, g_post[0].u_post.resp_count}),
+    .resp_push         (wr_cmd_taken),
+    .order_count       (u_wr.order_count),
+    .skid_push         (u_wr.read_valid),
+    .skid_in_ready     (u_wr.skid_in_ready),
+    .beat_push         (beat_push),
+    .beat_in_ready     ({g_read[1].u_cplout.beat_in_ready, g_read[0].u_cplout.beat_in_ready}),
+    .beat_count        ({g_read[1].u_cplout.beat_count, g_read[0].u_cplout.beat_count}),
+    .hdr_push          (hdr_push),
+    .hdr_in_ready      ({g_read[1].u_cplout.hdr_in_ready, g_read[0].u_cplout.hdr_in_ready}),
+    .hdr_pop           (hdr_pop),
+    .hdr_valid         ({g_read[1].u_cplout.hdr_valid, g_read[0].u_cplout.hdr_valid}),
+    .hdr_count         ({g_read[1].u_cplout.hdr_count, g_read[0].u_cplout.hdr_count}),
+    .ar_slot           (ar_slot),
+    .r_valid           (r_valid),
+    .r_slot            (r_slot),
+    .r_last            (r_last),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready),
+    .m_axi_rid         (m_axi_rid),
+    .m_axi_rlast       (m_axi_rlast),
+    .slot_alloc        ({g_read[1].u_rdq.slot_alloc, g_read[0].u_rdq.slot_alloc}),
+    .slot_free         ({g_read[1].u_rdq.slot_free, g_read[0].u_rdq.slot_free}),
+    .plan_slot         ({g_read[1].u_rdq.plan_slot, g_read[0].u_rdq.plan_slot}),
+    .slot_take         ({g_read[1].u_rdq.slot_take, g_read[0].u_rdq.slot_take}),
+    .drain_free        ({g_read[1].u_rdq.drain_free, g_read[0].u_rdq.drain_free}),
+    .slot_done         ({g_read[1].u_rdq.slot_done, g_read[0].u_rdq.slot_done}),
+    .slot_release      (slot_release),
+    .slot_release_count(slot_release_count),
+    .plan_valid        (plan_valid),
+    .plan_grant        (plan_grant),
+    .plan_cmd          (plan_cmd)
 );
