@@ -5,6 +5,7 @@
 
 module snd_rc_top_chk
   import snd_pkg::*;
+  import snd_host_pkg::OWED_W;
 (
     input logic clk,
     input logic rst_n,
@@ -120,7 +121,13 @@ module snd_rc_top_chk
     input logic [  FC_HDR_W-1:0] pcie1_fc_cplh_adv,
     input logic [ FC_DATA_W-1:0] pcie1_fc_cpld_adv,
     input logic                  pcie1_dl_up,
-    input logic                  pcie1_link_disable
+    input logic                  pcie1_link_disable,
+
+    // Containment and host requests per port
+    input port_state_e [NUM_PORTS-1:0]             port_state,
+    input logic        [NUM_PORTS-1:0]             port_flush,
+    input logic        [NUM_PORTS-1:0]             host_idle,
+    input logic        [NUM_PORTS-1:0][OWED_W-1:0] host_owed
 );
 
   // ===========================================================================
@@ -858,6 +865,50 @@ module snd_rc_top_chk
 
   end
 
+  // ===========================================================================
+  // Containment bound
+  // ===========================================================================
+  // Every host request to a contained port is answered within 128 cycles of
+  // detection, which is the cycle before the flush. The check applies while
+  // RREADY and BREADY stay high and the port stays out of NORMAL, and only if
+  // the W data of every accepted write was in at the flush. A burst above the
+  // owed-beat cap, taken while its port owed nothing, adds its own length.
+  localparam int BOUND_CYCLES = 128;
+  localparam int BOUND_W = 10;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bound
+    logic               armed;
+    logic [BOUND_W-1:0] elapsed;
+    logic [BOUND_W-1:0] limit;
+    logic               start;
+    logic               holds;
+
+    assign start = port_flush[port] && (port_state[port] == PST_CONTAINED) && host_aw_empty &&
+                   s_axi_rready && s_axi_bready;
+    assign holds = s_axi_rready && s_axi_bready && (port_state[port] != PST_NORMAL);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        armed   <= 1'b0;
+        elapsed <= '0;
+        limit   <= '0;
+      end else if (start) begin
+        armed <= !host_idle[port];
+        elapsed <= BOUND_W'(2);
+        limit   <= BOUND_W'(BOUND_CYCLES) +
+                   ((host_owed[port] > OWED_W'(OWED_BEATS_MAX)) ? BOUND_W'(host_owed[port]) : '0);
+      end else if (armed) begin
+        armed   <= holds && !host_idle[port];
+        elapsed <= elapsed + 1'b1;
+      end
+    end
+
+    a_contained_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      armed && holds |-> host_idle[port] || (elapsed <= limit))
+    else $error("port %0d: host requests unanswered %0d cycles after containment", port, elapsed);
+  end
+
 endmodule
 
 bind snd_rc_top snd_rc_top_chk u_top_chk (
@@ -963,5 +1014,9 @@ bind snd_rc_top snd_rc_top_chk u_top_chk (
     .pcie1_fc_cplh_adv  (pcie1_fc_cplh_adv),
     .pcie1_fc_cpld_adv  (pcie1_fc_cpld_adv),
     .pcie1_dl_up        (pcie1_dl_up),
-    .pcie1_link_disable (pcie1_link_disable)
+    .pcie1_link_disable (pcie1_link_disable),
+    .port_state         (csr.state),
+    .port_flush         ({ctl[1].flush, ctl[0].flush}),
+    .host_idle          (host_idle),
+    .host_owed          (u_host_bridge.rd_owed)
 );
