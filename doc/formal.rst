@@ -7,7 +7,8 @@ Sanderling-RC Formal Proofs
 
 SymbiYosys proves the block invariants that simulation reaches least often:
 posted ordering in the downstream scheduler, tag ownership in the completion
-tracker, credit limits in both directions, and the containment gate. Each
+tracker, ownership of the host read table and of the DMA staging slots,
+credit limits in both directions, and the containment gate. Each
 proof reads one unit, its bound checker and a harness from ``formal/`` with
 ``read_slang -D FORMAL``. The harness instantiates the unit with its
 interfaces, drives every input freely, constrains the environment with
@@ -16,11 +17,14 @@ immediate assertions together with any auxiliary state they need. Harnesses
 reach internal signals by hierarchical reference, so that induction can be
 strengthened without touching the RTL.
 
-The units take their sizes from the package and have no parameters to
-shrink, so every proof runs at full size: 32 tag values with 16 in flight,
-16 posted and 16 non-posted TLPs per downstream queue, and 16 posted RX
-headers with 128 data credits. Where induction did not close within the time
-limit at that size, the proof is bounded and its depth is stated.
+The scheduler and the receive checker take their sizes from the package and
+are proved at full size: 16 posted and 16 non-posted TLPs per downstream
+queue, and 16 posted RX headers with 128 data credits. The completion
+tracker, the host read table and the device read queue have size parameters
+whose defaults are the package values, and their harnesses shrink them so
+that every pool fills, drains and wraps inside the proof. Where induction
+did not close within the time limit, the proof is bounded and its depth is
+stated.
 
 ``make formal`` runs ``formal/run.sh``, which runs every ``formal/*.sby`` in
 ``build/formal/`` with a limit of 330 seconds each. It prints one line per
@@ -28,6 +32,11 @@ proof (name, engine, result, depth or ``unbounded``, seconds), then ``N
 passed, M failed``, and exits non-zero when any proof fails, is undecided,
 errs or times out. A failing line shows ``cex@S`` in place of the depth,
 with S the step of the first failing assertion.
+
+A cover run (``mode cover``) passes when every cover statement of its
+harness is reached within its depth. Each reduced-size proof has one, which
+shows that the pool states the proof relies on are reachable from reset
+under the harness assumptions.
 
 Two engines are used: ``abc pdr`` and ``smtbmc bitwuzla``. Yices is not
 used, because the installed Yices 2.7.0 returned a wrong model for the
@@ -54,13 +63,21 @@ sched_credit   ``snd_ds_sched``     Every TLP started on TX while the link is   
                                     zero at each port start.
 sched_chk      ``snd_ds_sched``     The checker's own immediate forms:          ``a_np_order``, ``a_cpl_order``,
                                     ordering, enqueue and credit.               ``a_p_enqueued``, ``a_credit``
-tracker_tags   ``snd_cpl_tracker``  A tag is allocated only when not in         ``a_alloc_fresh``,
-                                    flight, quarantined or waiting, and         ``a_alloc_not_held``,
-                                    released only while in flight. The          ``a_free_owned``,
-                                    in-flight set equals the allocation         ``a_shadow_match``,
-                                    record, the free list holds each free       ``a_count_match``,
-                                    value once, and no value is lost.           ``a_values_kept``,
-                                    Includes the checker's immediate forms.     ``a_max_in_flight``
+tracker_tags   ``snd_cpl_tracker``  With 4 tag values and 2 in flight, a tag    ``a_alloc_fresh``,
+                                    is allocated only when not in flight,       ``a_alloc_not_held``,
+                                    quarantined or waiting out a flush, and     ``a_free_owned``,
+                                    released only while in flight. The          ``a_shadow_match``,
+                                    in-flight set equals the allocation         ``a_count_match``,
+                                    record and stays within the limit, the      ``a_values_kept``,
+                                    free list holds each free value once, and   ``a_max_in_flight``,
+                                    no value is lost. Includes the checker's    ``a_list_unique``,
+                                    immediate forms.                            ``a_list_pointers``,
+                                                                                ``a_hold_held``,
+                                                                                ``a_state_in_flight``
+tracker_reach  ``snd_cpl_tracker``  Cover: pool full with a value in            none
+                                    quarantine, a value reused after
+                                    quarantine and after a flush, the pool
+                                    drained after being full and filled again.
 rx_window      ``snd_rx_check``     PH and PD in use never exceed 16 and 128.   ``a_ph_in_use``, ``a_pd_in_use``,
                                     The released-TLP window and its payload     ``a_push_not_full``,
                                     halves match the buffer occupancy.          ``a_write_in_free_space``
@@ -79,6 +96,40 @@ cont_gate      ``snd_containment``  Gate and inactive in the cycle after a      
                                     NORMAL only from DOWN, status bits set and  ``a_normal_from_down``,
                                     sticky.                                     ``a_status_set``,
                                                                                 ``a_status_sticky``
+host_reads     ``snd_host_rd``      With 4 entries and 16 ring lines, an entry  ``a_rt_alloc_free``,
+                                    is allocated only when free, its R beats    ``a_rt_beat_live``,
+                                    carry its ID and end with RLAST on its      ``a_rt_beat_id``,
+                                    own last beat, entries are answered in      ``a_rt_beat_last``,
+                                    allocation order, requests are issued       ``a_rt_order``,
+                                    once and never for a contained entry, and   ``a_rt_issue_once``,
+                                    an entry met by containment answers with    ``a_rt_retry_head``,
+                                    the contained response.                     ``a_rt_contained``
+host_reach     ``snd_host_rd``      Cover: table full, full again after a       none
+                                    wrap, a data answer, a contained answer of
+                                    an issued entry, a skipped entry and a
+                                    CRS retry.
+dma_slots      ``snd_dma_rdq``,     With 4 slots and a 4-entry read ring, a     ``a_slot_take_free``,
+               ``snd_dma_cplgen``   slot is taken only when free and not read,  ``a_slot_arid``,
+                                    its AR carries its number, it is released   ``a_slot_release_held``,
+                                    only while held and with its RLAST in,      ``a_slot_release_drained``,
+                                    once, by the beat engine or by the drain    ``a_slot_release_single``,
+                                    but never both, and a completion reads      ``a_slot_read_held``,
+                                    only held slots whose data is in. Held      ``a_slot_window``,
+                                    slots are exactly those between the free    ``a_slot_done``,
+                                    and allocation pointers.                    ``a_slot_consumed``,
+                                                                                ``a_slot_pending``,
+                                                                                ``a_arid_free``,
+                                                                                ``a_rid_busy``
+dma_reach      ``snd_dma_rdq``,     Cover: all slots held, full again after a   none
+               ``snd_dma_cplgen``   wrap, a release of two slots by the beat
+                                    engine, a drain release, a drain release
+                                    while another slot is in flight, and a
+                                    release after a wrap.
+cont_bound     ``snd_containment``  From its ports only: gated and inactive in  ``a_gate_after_trigger``,
+                                    the cycle after a trigger, flushed in the   ``a_gate_is_state``,
+                                    cycle after a surprise link down, gated     ``a_flush_pulse``,
+                                    while out of NORMAL, one flush pulse on     ``a_surprise_down``
+                                    leaving NORMAL, gated after reset.
 =============  ===================  ==========================================  ====================================
 
 3. Method
@@ -108,11 +159,33 @@ which ``sched_chk`` proves on its own.
 3.2 Completion tracker
 ----------------------
 
-The harness keeps its own record of the tags in flight from the allocation
-handshake and the tracker's release selection, and checks the free list
-slot by slot: every live slot holds a value that is not held, and no two
-live slots hold the same value. The completion ring carries only payload and
-is a black box.
+The harness sets the tracker to 4 tag values, 2 in flight and a 3-bit tick
+count, so that the free list empties while values sit in flight, in
+quarantine and in the flush wait, and every value is reused. Tick, timeout
+value, link state and flush are free, so timeouts, quarantine exits and
+flushes happen in any cycle. The harness keeps its own record of the tags in
+flight from the allocation handshake and the tracker's release selection,
+and checks the free list slot by slot: every live slot holds a value that is
+not held, and no two live slots hold the same value. The completion ring
+carries only payload and is a black box.
+
+``tracker_tags`` closes by induction of depth 2 with the harness's
+strengthening: requests, timers and final releases lie inside the tags in
+flight, the open completion's tag is live and its status ends the request
+when it is not successful, and a pending release that is not successful is
+final. The checker's release line count (``rel_lines`` not zero) needs the
+ring lines of each request as well. For a live request the lines still to
+be written equal the span of its lower address and the bytes it still
+expects, a request that ended has written up to its end line, a release is
+pending exactly when lines were written past ``rel_from``, and a request
+spans at most 33 lines. The open completion keeps the same relation for the
+values it will store at its last beat.
+
+``tracker_reach`` shows from reset that the pool is full with a value in
+quarantine at step 6, that values come back through quarantine and through
+a flush and are allocated again by step 6, and that the pool drains after
+being full by step 10 and is full again by step 13. Its depth of 16 covers
+these states with margin.
 
 3.3 Receive checker
 -------------------
@@ -137,6 +210,49 @@ states the properties from sections 9.2 and 9.3 of the interface
 specification, with its own record of the hold-down conditions since
 ``link_disable`` last rose.
 
+``cont_bound`` reads only the unit's ports, so it holds for any release rule.
+It proves that the port is gated and inactive in cycle d+1 for a trigger in
+cycle d. Every unit gates its new AXI presentations on ``gate``, which keeps
+the port off AXI from cycle d+2 as section 9.2 of the interface
+specification requires.
+
+The 128-cycle answer of section 9.4 is not proved. It is checked in every
+simulation by ``a_contained_answered`` in the top-level checker. The check
+starts at the flush of a contained port (detection plus one cycle) when
+RREADY and BREADY are high and every accepted write has its W data in, and it
+stops when RREADY or BREADY falls or the port returns to NORMAL. It fails
+when the host bridge still holds a request of the port (its ``idle`` is low)
+128 cycles after detection, or 128 cycles plus the burst length when the
+port owes more than 60 beats. In the top-level suite it is exercised by the
+containment tests, where the slowest case was answered 127 cycles after
+detection.
+
+3.5 Host read table
+-------------------
+
+The harness drives one read table of 4 entries over a completion ring of 16
+lines with free allocations, releases, grants and R takes, under the rule
+that a grant or take follows an offer. It records, per entry, the ID, length
+and allocation number given at allocation, whether its requests are all
+issued, and whether containment met it, and compares the table against this
+record. ``host_reads`` closes by induction of depth 2. ``host_reach`` shows
+the table full at step 5 and full again after a wrap at step 9.
+
+3.6 Staging slots
+-----------------
+
+The harness joins the read queue of one port, at 4 slots and a 4-entry read
+ring, to the shared completion beat engine, whose other port takes free
+commands. Memory returns data only for a slot with a read in flight, and the
+receive checker never overfills the read ring. The harness records the slots
+held (from the AR or the stand-in taken while gated, to the release) and in
+flight (from the AR to RLAST), and the frees granted to the beat engine and
+not yet returned. ``dma_slots`` closes by induction of depth 2.
+``dma_reach`` shows a drain release at step 4, all slots held at step 7,
+all held again after a wrap and a drain release while another slot is in
+flight at step 8, a release of two slots by the beat engine at step 9, and
+a release after a wrap at step 13.
+
 4. Environment
 ==============
 
@@ -157,7 +273,8 @@ scheduler      Flush is high exactly in the cycle ``active`` falls, the port
                flags hold.
 tracker        Completion beats are framed, and ``rxc.busy`` is high on every
                beat and while a completion is open. A memory read carries 1
-               to 512 bytes (the checker's own assumption).
+               to 512 bytes (the checker's own assumption). Tick, timeout
+               value, link state, flush and the fence are free.
 receive        RX beats are framed (no ``sop`` inside a TLP, no body beat
                outside one). The memory side frees only released TLPs it
                was shown and returns NPH only for requests it was handed.
@@ -165,7 +282,17 @@ receive        RX beats are framed (no ``sop`` inside a TLP, no body beat
                stays down for at least two cycles, and it comes back only
                after every released TLP and request was freed.
 containment    None beyond reset. All error sources, modes, register writes,
-               ``dl_up`` and ``drained`` are free.
+               ``dl_up`` and ``drained`` are free. This holds for both
+               ``cont_gate`` and ``cont_bound``.
+host read      The NP unit grants a request or a CRS retry only while it is
+               offered, and the R arbiter takes a beat only while it is
+               offered. Allocations, containment, modes, tick, tracker
+               releases and their status are free.
+staging slots  The AR arbiter grants only a request. Memory returns a beat
+               only for a slot of this port with a read in flight. A device
+               read enters only while the read ring has room. Gate, fence,
+               modes, the other port's commands and the output queue pops
+               are free.
 =============  ==============================================================
 
 5. Results
@@ -181,13 +308,19 @@ they vary from run to run.
 =============  ================  ===========  =========  ========
 Proof          Engine            Result       Depth      Time (s)
 =============  ================  ===========  =========  ========
+cont_bound     abc pdr           pass         unbounded  2
 cont_gate      abc pdr           pass         unbounded  2
+dma_reach      smtbmc bitwuzla   pass         16         8
+dma_slots      smtbmc bitwuzla   pass         unbounded  2
+host_reach     smtbmc bitwuzla   pass         12         5
+host_reads     smtbmc bitwuzla   pass         unbounded  3
 rx_credits     smtbmc bitwuzla   pass         unbounded  32
 rx_window      smtbmc bitwuzla   pass         14         136
 sched_chk      smtbmc bitwuzla   pass         8          19
 sched_credit   smtbmc bitwuzla   timeout      12         330
 sched_order    smtbmc bitwuzla   pass         10         66
-tracker_tags   smtbmc bitwuzla   pass         7          89
+tracker_reach  smtbmc bitwuzla   pass         16         7
+tracker_tags   smtbmc bitwuzla   pass         unbounded  21
 =============  ================  ===========  =========  ========
 
 The latest run, made while a synthesis ran on the same host, ends with 6
@@ -195,6 +328,12 @@ passed and 1 failed: ``sched_credit`` reached the 330 s limit at depth 12
 and counts as failed. An earlier run of the same RTL on a quieter host
 passed it in 272 s. A bounded proof of depth D covers every behaviour of the
 first D cycles after reset.
+
+The rows of ``cont_bound``, ``cont_gate``, ``dma_*``, ``host_*`` and
+``tracker_*`` come from a later run of those eight proofs alone
+(``FORMAL_ONLY``), which passed all eight in 50 s on a host loaded by other
+jobs. The cover runs write no trace files (``vcd off``), which keeps them
+short.
 
 5.2 Counterexamples
 -------------------
@@ -239,16 +378,24 @@ F-2    sched_chk      A completion with RO set is taken while RO_EN is      6
 
 The proofs leave out the following:
 
-- ``sched_order``, ``sched_credit``, ``tracker_tags`` and ``rx_window`` are
-  bounded. At their depths the downstream queues, the 16 tags in flight and
-  the 16 posted RX headers are never filled, so full-queue cases are covered
-  only by simulation. ``rx_credits`` is unbounded but rests on the window
-  invariants, which are proved only to the depth of ``rx_window``.
+- ``sched_order``, ``sched_credit`` and ``rx_window`` are bounded. At their
+  depths the downstream queues and the 16 posted RX headers are never
+  filled, so full-queue cases are covered only by simulation.
+  ``rx_credits`` is unbounded but rests on the window invariants, which are
+  proved only to the depth of ``rx_window``.
+- ``tracker_tags``, ``host_reads`` and ``dma_slots`` are unbounded but are
+  proved at reduced sizes only. The logic they cover is made of per-value
+  bit vectors, pointers and counters whose widths follow the size
+  parameters, which is why the reduced sizes are taken as representative.
+  At the shipped sizes the same rules are checked by the concurrent forms
+  in simulation.
 - Liveness is not proved: that every allocated tag is eventually released
-  and that a contained port is answered within 128 cycles are checked by
-  the concurrent forms and the tests only.
-- The scheduler's transmit stall timers, the tracker's completion timers,
-  byte-count checks and ring contents, and the receive checker's payload
+  is checked by ``a_alloc_ends`` in simulation, and that a contained port
+  is answered within 128 cycles by ``a_contained_answered`` (section 3.4).
+- The scheduler's transmit stall timers, the tracker's timeout values
+  against the tick, byte-count checks, the exact release line counts and
+  ring contents, the host bridge's owed-beat count and ring line status, the
+  DMA completion headers and staged data, and the receive checker's payload
   data are outside every property.
 - The containment proof leaves out the first-error header log and the
   error interrupt.
