@@ -104,6 +104,8 @@ host_reads     ``snd_host_rd``      With 4 entries and 16 ring lines, an entry  
                                     once and never for a contained entry, and   ``a_rt_issue_once``,
                                     an entry met by containment answers with    ``a_rt_retry_head``,
                                     the contained response.                     ``a_rt_contained``
+host_shipped   ``snd_host_rd``      As ``host_reads`` at the shipped sizes of   as ``host_reads``
+                                    16 entries and 256 ring lines.
 host_reach     ``snd_host_rd``      Cover: table full, full again after a       none
                                     wrap, a data answer, a contained answer of
                                     an issued entry, a skipped entry and a
@@ -120,6 +122,8 @@ dma_slots      ``snd_dma_rdq``,     With 4 slots and a 4-entry read ring, a     
                                                                                 ``a_slot_pending``,
                                                                                 ``a_arid_free``,
                                                                                 ``a_rid_busy``
+dma_shipped    ``snd_dma_rdq``,     As ``dma_slots`` at the shipped sizes of    as ``dma_slots``
+               ``snd_dma_cplgen``   16 slots and a 32-entry read ring.
 dma_reach      ``snd_dma_rdq``,     Cover: all slots held, full again after a   none
                ``snd_dma_cplgen``   wrap, a release of two slots by the beat
                                     engine, a drain release, a drain release
@@ -235,8 +239,10 @@ lines with free allocations, releases, grants and R takes, under the rule
 that a grant or take follows an offer. It records, per entry, the ID, length
 and allocation number given at allocation, whether its requests are all
 issued, and whether containment met it, and compares the table against this
-record. ``host_reads`` closes by induction of depth 2. ``host_reach`` shows
-the table full at step 5 and full again after a wrap at step 9.
+record. ``host_reads`` closes by induction of depth 2, and so does
+``host_shipped``, the same harness at the shipped sizes
+(``SND_FV_SHIPPED``). ``host_reach`` shows at the reduced sizes the table
+full at step 5 and full again after a wrap at step 9.
 
 3.6 Staging slots
 -----------------
@@ -247,8 +253,9 @@ commands. Memory returns data only for a slot with a read in flight, and the
 receive checker never overfills the read ring. The harness records the slots
 held (from the AR or the stand-in taken while gated, to the release) and in
 flight (from the AR to RLAST), and the frees granted to the beat engine and
-not yet returned. ``dma_slots`` closes by induction of depth 2.
-``dma_reach`` shows a drain release at step 4, all slots held at step 7,
+not yet returned. ``dma_slots`` closes by induction of depth 2, and so does
+``dma_shipped`` at the shipped sizes. ``dma_reach`` shows at the reduced
+sizes a drain release at step 4, all slots held at step 7,
 all held again after a wrap and a drain release while another slot is in
 flight at step 8, a release of two slots by the beat engine at step 9, and
 a release after a wrap at step 13.
@@ -308,19 +315,21 @@ they vary from run to run.
 =============  ================  ===========  =========  ========
 Proof          Engine            Result       Depth      Time (s)
 =============  ================  ===========  =========  ========
-cont_bound     abc pdr           pass         unbounded  2
+cont_bound     abc pdr           pass         unbounded  3
 cont_gate      abc pdr           pass         unbounded  2
-dma_reach      smtbmc bitwuzla   pass         16         8
-dma_slots      smtbmc bitwuzla   pass         unbounded  2
-host_reach     smtbmc bitwuzla   pass         12         5
-host_reads     smtbmc bitwuzla   pass         unbounded  3
+dma_reach      smtbmc bitwuzla   pass         16         13
+dma_shipped    smtbmc bitwuzla   pass         unbounded  13
+dma_slots      smtbmc bitwuzla   pass         unbounded  4
+host_reach     smtbmc bitwuzla   pass         12         6
+host_reads     smtbmc bitwuzla   pass         unbounded  5
+host_shipped   smtbmc bitwuzla   pass         unbounded  56
 rx_credits     smtbmc bitwuzla   pass         unbounded  32
 rx_window      smtbmc bitwuzla   pass         14         136
 sched_chk      smtbmc bitwuzla   pass         8          19
 sched_credit   smtbmc bitwuzla   timeout      12         330
 sched_order    smtbmc bitwuzla   pass         10         66
-tracker_reach  smtbmc bitwuzla   pass         16         7
-tracker_tags   smtbmc bitwuzla   pass         unbounded  21
+tracker_reach  smtbmc bitwuzla   pass         16         12
+tracker_tags   smtbmc bitwuzla   pass         unbounded  40
 =============  ================  ===========  =========  ========
 
 The latest run, made while a synthesis ran on the same host, ends with 6
@@ -330,8 +339,8 @@ passed it in 272 s. A bounded proof of depth D covers every behaviour of the
 first D cycles after reset.
 
 The rows of ``cont_bound``, ``cont_gate``, ``dma_*``, ``host_*`` and
-``tracker_*`` come from a later run of those eight proofs alone
-(``FORMAL_ONLY``), which passed all eight in 50 s on a host loaded by other
+``tracker_*`` come from a later run of those ten proofs alone
+(``FORMAL_ONLY``), which passed all ten in 154 s on a host loaded by other
 jobs. The cover runs write no trace files (``vcd off``), which keeps them
 short.
 
@@ -383,12 +392,14 @@ The proofs leave out the following:
   filled, so full-queue cases are covered only by simulation.
   ``rx_credits`` is unbounded but rests on the window invariants, which are
   proved only to the depth of ``rx_window``.
-- ``tracker_tags``, ``host_reads`` and ``dma_slots`` are unbounded but are
-  proved at reduced sizes only. The logic they cover is made of per-value
-  bit vectors, pointers and counters whose widths follow the size
-  parameters, which is why the reduced sizes are taken as representative.
-  At the shipped sizes the same rules are checked by the concurrent forms
-  in simulation.
+- ``tracker_tags`` is unbounded but proved at 4 tag values only. The logic
+  it covers is made of per-value bit vectors, pointers and counters whose
+  widths follow the size parameters, which is why the reduced size is taken
+  as representative. The same harness also passed at 8 values with 4 in
+  flight, in a run made once outside ``make formal``. At 32 values its
+  induction did not end within 330 s, so at the shipped size the same rules
+  are checked by the concurrent forms in simulation. The host and DMA proofs also run at the shipped sizes,
+  while their cover runs use the reduced sizes only.
 - Liveness is not proved: that every allocated tag is eventually released
   is checked by ``a_alloc_ends`` in simulation, and that a contained port
   is answered within 128 cycles by ``a_contained_answered`` (section 3.4).

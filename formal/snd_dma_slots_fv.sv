@@ -42,8 +42,13 @@ module snd_dma_slots_fv
 );
 
   // Reduced sizes, so that the slots fill and wrap
+`ifdef SND_FV_SHIPPED
+  localparam int SLOTS     = SLOTS_PER_PORT;
+  localparam int RING      = DRD_RING;
+`else
   localparam int SLOTS     = 4;
   localparam int RING      = 4;
+`endif
   localparam int SLOT_BITS = $clog2(SLOTS);
   localparam int PTR_W     = SLOT_BITS + 1;
   localparam int RING_PTR  = $clog2(RING) + 1;
@@ -153,7 +158,7 @@ module snd_dma_slots_fv
     end
     assume (!ar_grant || ar_req);
     if (r_valid) begin
-      assume (r_slot < SLOT_W'(SLOTS));
+      assume ((r_slot >> SLOT_BITS) == '0);
       assume (in_flight[r_index]);
     end
     if (np_valid) begin

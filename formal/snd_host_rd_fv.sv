@@ -39,8 +39,13 @@ module snd_host_rd_fv
 );
 
   // Reduced table and ring, so that both fill and wrap
+`ifdef SND_FV_SHIPPED
+  localparam int DEPTH   = RT_DEPTH;
+  localparam int LINES   = RING_LINES;
+`else
   localparam int DEPTH   = 4;
   localparam int LINES   = 16;
+`endif
   localparam int IDX_W   = $clog2(DEPTH);
   localparam int PTR_W   = IDX_W + 1;
   localparam int STAMP_W = IDX_W + 2;

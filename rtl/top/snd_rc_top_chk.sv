@@ -903,10 +903,18 @@ module snd_rc_top_chk
       end
     end
 
+`ifdef FORMAL
+    always_ff @(posedge clk) begin
+      if (rst_n && armed && holds) begin
+        contained_answered_immediate : assert (host_idle[port] || (elapsed <= limit));
+      end
+    end
+`else
     a_contained_answered :
     assert property (@(posedge clk) disable iff (!rst_n)
       armed && holds |-> host_idle[port] || (elapsed <= limit))
     else $error("port %0d: host requests unanswered %0d cycles after containment", port, elapsed);
+`endif
   end
 
 endmodule
