@@ -341,8 +341,9 @@ first D cycles after reset.
 The rows of ``cont_bound``, ``cont_gate``, ``dma_*``, ``host_*`` and
 ``tracker_*`` come from a later run of those ten proofs alone
 (``FORMAL_ONLY``), which passed all ten in 154 s on a host loaded by other
-jobs. The cover runs write no trace files (``vcd off``), which keeps them
-short.
+jobs. Of these, the ``*_reach`` rows are cover runs (mode cover, depth as
+given) and the others are proofs in mode prove. The cover runs write no
+trace files (``vcd off``), which keeps them short.
 
 5.2 Counterexamples
 -------------------
