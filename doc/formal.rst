@@ -22,7 +22,8 @@ are proved at full size: 16 posted and 16 non-posted TLPs per downstream
 queue, and 16 posted RX headers with 128 data credits. The completion
 tracker, the host read table and the device read queue have size parameters
 whose defaults are the package values, and their harnesses shrink them so
-that every pool fills, drains and wraps inside the proof. Where induction
+that every pool fills, drains and wraps inside the proof. The host and DMA
+proofs run at the shipped sizes as well. Where induction
 did not close within the time limit, the proof is bounded and its depth is
 stated.
 
@@ -216,8 +217,9 @@ specification, with its own record of the hold-down conditions since
 
 ``cont_bound`` reads only the unit's ports, so it holds for any release rule.
 It proves that the port is gated and inactive in cycle d+1 for a trigger in
-cycle d. Every unit gates its new AXI presentations on ``gate``, which keeps
-the port off AXI from cycle d+2 as section 9.2 of the interface
+cycle d. The units gate their new AXI presentations on ``gate``, and the
+top-level containment tests check at the pins that no transfer of the port
+is first presented from cycle d+2 on, as section 9.2 of the interface
 specification requires.
 
 The 128-cycle answer of section 9.4 is not proved. It is checked in every
@@ -239,10 +241,12 @@ lines with free allocations, releases, grants and R takes, under the rule
 that a grant or take follows an offer. It records, per entry, the ID, length
 and allocation number given at allocation, whether its requests are all
 issued, and whether containment met it, and compares the table against this
-record. ``host_reads`` closes by induction of depth 2, and so does
-``host_shipped``, the same harness at the shipped sizes
-(``SND_FV_SHIPPED``). ``host_reach`` shows at the reduced sizes the table
-full at step 5 and full again after a wrap at step 9.
+record. The bridge's checker binds at the bridge and is not read, so the
+harness holds the immediate forms of its read table rules. ``host_reads``
+closes by induction of depth 2, and so does ``host_shipped``, the same
+harness at the shipped sizes (``SND_FV_SHIPPED``). ``host_reach`` shows at
+the reduced sizes the table full at step 5 and full again after a wrap at
+step 9.
 
 3.6 Staging slots
 -----------------
@@ -253,12 +257,13 @@ commands. Memory returns data only for a slot with a read in flight, and the
 receive checker never overfills the read ring. The harness records the slots
 held (from the AR or the stand-in taken while gated, to the release) and in
 flight (from the AR to RLAST), and the frees granted to the beat engine and
-not yet returned. ``dma_slots`` closes by induction of depth 2, and so does
-``dma_shipped`` at the shipped sizes. ``dma_reach`` shows at the reduced
-sizes a drain release at step 4, all slots held at step 7,
-all held again after a wrap and a drain release while another slot is in
-flight at step 8, a release of two slots by the beat engine at step 9, and
-a release after a wrap at step 13.
+not yet returned. As for the host bridge, the harness holds the immediate
+forms of the checker's slot rules. ``dma_slots`` closes by induction of
+depth 2, and so does ``dma_shipped`` at the shipped sizes. ``dma_reach``
+shows at the reduced sizes a drain release at step 4, all slots held at
+step 7, all held again after a wrap and a drain release while another slot
+is in flight at step 8, a release of two slots by the beat engine at step
+9, and a release after a wrap at step 13.
 
 4. Environment
 ==============
