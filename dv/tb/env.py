@@ -9,6 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.pcie.core import MemoryEndpoint
 from cocotbext.pcie.core.utils import PcieId
@@ -45,10 +46,13 @@ class Env:
         self.rng = random.Random(self.seed)
         self.log = logging.getLogger("cocotb.env")
         self.checker = Checker(self.log)
-        dut.rst_n.value = 0
+        # rst_n and clk take their values before the first evaluation, so no
+        # checker samples the random power-up state at time zero.
+        dut.rst_n.value = Immediate(0)
+        dut.clk.value = Immediate(0)
         dut.msi_ready.value = 0
         self.clock = Clock(dut.clk, CLOCK_PS, unit="ps")
-        self.clock.start()
+        self.clock.start(start_high=False)
         self.regs = Registers(dut, self.seed)
         self.host = HostMaster(dut, self.rng)
         self.memory = MemorySlave(dut, self.rng, self.checker)

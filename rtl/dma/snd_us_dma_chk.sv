@@ -264,8 +264,12 @@ module snd_us_dma_chk
       msi_valid && (msi_port == PORT_W'(p)) && !msi_shown |-> accepted == retired[p]
     );
 
+    // The level cleared by a reset is no message, so the cycle after a
+    // reset is left out.
     a_intx_fence :
-    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !$stable(
         intx[p]
     ) && !$past(
         flush[p]
