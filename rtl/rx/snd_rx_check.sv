@@ -7,7 +7,14 @@ module snd_rx_check
   import snd_pkg::*;
   import snd_rx_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter  int                   PORT        = 0,
+    parameter  int                   POST_HDRS   = PRX_HDRS,
+    parameter  int                   POST_HALVES = PRX_HALVES,
+    localparam int                   HALF_W      = $clog2(POST_HALVES),
+    localparam int                   PH_W        = $clog2(POST_HDRS) + 1,
+    localparam int                   PD_W        = HALF_W + 1,
+    localparam logic [ FC_HDR_W-1:0] PH_ADV      = FC_HDR_W'(POST_HDRS),
+    localparam logic [FC_DATA_W-1:0] PD_ADV      = FC_DATA_W'(POST_HALVES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -110,13 +117,13 @@ module snd_rx_check
 
   // Posted buffer
   logic                                   buf_wr_en;
-  logic       [PRX_HALF_W-1:0]            buf_wr_half;
-  logic       [PRX_HALF_W-1:0]            next_base;
-  logic       [ PD_USED_W-1:0]            push_halves;
-  logic       [ PH_USED_W-1:0]            ph_used;
-  logic       [ PD_USED_W-1:0]            pd_used;
+  logic       [    HALF_W-1:0]            buf_wr_half;
+  logic       [    HALF_W-1:0]            next_base;
+  logic       [      PD_W-1:0]            push_halves;
+  logic       [      PH_W-1:0]            ph_used;
+  logic       [      PD_W-1:0]            pd_used;
   logic                                   buf_free;
-  logic       [ PD_USED_W-1:0]            free_halves;
+  logic       [      PD_W-1:0]            free_halves;
 
   // Fence stamps
   logic       [     SEQ_W-1:0]            post_seq;
@@ -217,7 +224,7 @@ module snd_rx_check
   assign pd_ok    = fc_data_ok(fc_pd_alloc, pd_rcvd, tlp.data_credits);
   assign nph_ok   = fc_hdr_ok(fc_nph_alloc, nph_rcvd, FC_HDR_W'(1));
   assign npd_ok   = fc_data_ok(fc_npd_alloc, npd_rcvd, tlp.data_credits);
-  assign space_ok = (ph_used < PH_USED_W'(ADV_PH)) && ({4'd0, pd_used} + tlp.data_credits <= ADV_PD);
+  assign space_ok = (ph_used < PH_W'(POST_HDRS)) && (FC_DATA_W'(pd_used) + tlp.data_credits <= PD_ADV);
 
   always_comb begin
     first_over = 1'b0;
@@ -323,8 +330,8 @@ module snd_rx_check
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_rise) begin
-      fc_ph_alloc  <= ADV_PH;
-      fc_pd_alloc  <= ADV_PD;
+      fc_ph_alloc  <= PH_ADV;
+      fc_pd_alloc  <= PD_ADV;
       fc_nph_alloc <= ADV_NPH;
       fc_npd_alloc <= ADV_NPD;
       ph_rcvd      <= '0;
@@ -350,10 +357,13 @@ module snd_rx_check
   // Posted buffer
   // ===========================================================================
   assign buf_wr_en = s1_valid && tlp_store && (s1_keep != '0) && (FC_DATA_W'(beat_index) < tlp.data_credits);
-  assign buf_wr_half = next_base + PRX_HALF_W'(beat_index);
-  assign push_halves = (tlp.kind == KIND_WRITE) ? PD_USED_W'(tlp.data_credits) : '0;
+  assign buf_wr_half = next_base + HALF_W'(beat_index);
+  assign push_halves = (tlp.kind == KIND_WRITE) ? PD_W'(tlp.data_credits) : '0;
 
-  snd_rx_post_buf u_post_buf (
+  snd_rx_post_buf #(
+      .HDRS  (POST_HDRS),
+      .HALVES(POST_HALVES)
+  ) u_post_buf (
       .clk        (clk),
       .rst_n      (rst_n),
       .wr_en      (buf_wr_en),

@@ -6,7 +6,15 @@
 module snd_rx_check_chk
   import snd_pkg::*;
   import snd_rx_pkg::*;
-(
+#(
+    parameter  int                   HDRS   = PRX_HDRS,
+    parameter  int                   HALVES = PRX_HALVES,
+    localparam int                   HALF_W = $clog2(HALVES),
+    localparam int                   PH_W   = $clog2(HDRS) + 1,
+    localparam int                   PD_W   = HALF_W + 1,
+    localparam logic [ FC_HDR_W-1:0] PH_ADV = FC_HDR_W'(HDRS),
+    localparam logic [FC_DATA_W-1:0] PD_ADV = FC_DATA_W'(HALVES)
+) (
     input logic clk,
     input logic rst_n,
     input logic link_up,
@@ -18,17 +26,17 @@ module snd_rx_check_chk
     input logic rxc_sop,
     input logic rxc_eop,
 
-    input logic                  post_valid,
-    input logic                  post_ready,
-    input logic [ TLP_HDR_W-1:0] post_hdr,
-    input logic [PRX_HALF_W-1:0] post_base,
-    input logic                  post_free,
-    input logic                  post_push,
-    input logic                  buf_wr_en,
-    input logic [PRX_HALF_W-1:0] buf_wr_half,
-    input logic [PRX_HALF_W-1:0] next_base,
-    input logic [ PH_USED_W-1:0] ph_used,
-    input logic [ PD_USED_W-1:0] pd_used,
+    input logic                 post_valid,
+    input logic                 post_ready,
+    input logic [TLP_HDR_W-1:0] post_hdr,
+    input logic [   HALF_W-1:0] post_base,
+    input logic                 post_free,
+    input logic                 post_push,
+    input logic                 buf_wr_en,
+    input logic [   HALF_W-1:0] buf_wr_half,
+    input logic [   HALF_W-1:0] next_base,
+    input logic [     PH_W-1:0] ph_used,
+    input logic [     PD_W-1:0] pd_used,
 
     input logic np_valid,
     input logic np_free,
@@ -46,18 +54,18 @@ module snd_rx_check_chk
     input err_vec_t err
 );
 
-  localparam int SLOT_W = $clog2(PRX_HDRS) + 1;
+  localparam int SLOT_W = $clog2(HDRS) + 1;
 
-  logic                  rxc_open;
-  logic [    SLOT_W-1:0] shown;
-  logic [  FC_HDR_W-1:0] np_held;
-  logic [  FC_HDR_W-1:0] np_outstanding;
-  logic                  settled;
-  logic [  FC_HDR_W-1:0] ph_balance;
-  logic [ FC_DATA_W-1:0] pd_balance;
-  logic [  FC_HDR_W-1:0] nph_balance;
-  logic [PRX_HALF_W-1:0] write_offset;
-  logic [ PD_USED_W-1:0] pd_free;
+  logic                 rxc_open;
+  logic [   SLOT_W-1:0] shown;
+  logic [ FC_HDR_W-1:0] np_held;
+  logic [ FC_HDR_W-1:0] np_outstanding;
+  logic                 settled;
+  logic [ FC_HDR_W-1:0] ph_balance;
+  logic [FC_DATA_W-1:0] pd_balance;
+  logic [ FC_HDR_W-1:0] nph_balance;
+  logic [   HALF_W-1:0] write_offset;
+  logic [     PD_W-1:0] pd_free;
 
   // ===========================================================================
   // Monitors
@@ -89,7 +97,7 @@ module snd_rx_check_chk
   assign pd_balance     = pd_alloc - pd_rcvd + FC_DATA_W'(pd_used);
   assign nph_balance    = nph_alloc - nph_rcvd + np_outstanding;
   assign write_offset   = buf_wr_half - next_base;
-  assign pd_free        = PD_USED_W'(ADV_PD) - pd_used;
+  assign pd_free        = PD_W'(HALVES) - pd_used;
 
 `ifndef FORMAL
   // ===========================================================================
@@ -129,28 +137,28 @@ module snd_rx_check_chk
   assert property (@(posedge clk) disable iff (!rst_n) post_free |-> shown != '0);
 
   a_push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) post_push |-> ph_used < PH_USED_W'(ADV_PH));
+  assert property (@(posedge clk) disable iff (!rst_n) post_push |-> ph_used < PH_W'(HDRS));
 
   a_free_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) post_free |-> ph_used != '0);
 
   a_write_in_free_space :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> PD_USED_W'(write_offset) < pd_free);
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> PD_W'(write_offset) < pd_free);
 
   // ===========================================================================
   // Credits
   // ===========================================================================
   a_ph_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) ph_used <= PH_USED_W'(ADV_PH));
+  assert property (@(posedge clk) disable iff (!rst_n) ph_used <= PH_W'(HDRS));
 
   a_pd_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) pd_used <= PD_USED_W'(ADV_PD));
+  assert property (@(posedge clk) disable iff (!rst_n) pd_used <= PD_W'(HALVES));
 
   a_ph_balance :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> ph_balance == ADV_PH);
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> ph_balance == PH_ADV);
 
   a_pd_balance :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> pd_balance == ADV_PD);
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> pd_balance == PD_ADV);
 
   a_nph_balance :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> nph_balance == ADV_NPH);
@@ -162,11 +170,11 @@ module snd_rx_check_chk
   // Immediate forms of the credit invariant for SymbiYosys
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert (ph_used <= PH_USED_W'(ADV_PH));
-      assert (pd_used <= PD_USED_W'(ADV_PD));
+      assert (ph_used <= PH_W'(HDRS));
+      assert (pd_used <= PD_W'(HALVES));
       if (settled) begin
-        assert (ph_balance == ADV_PH);
-        assert (pd_balance == ADV_PD);
+        assert (ph_balance == PH_ADV);
+        assert (pd_balance == PD_ADV);
         assert (npd_alloc - npd_rcvd == ADV_NPD);
       end
     end
@@ -175,7 +183,10 @@ module snd_rx_check_chk
 
 endmodule
 
-bind snd_rx_check snd_rx_check_chk u_rx_check_chk (
+bind snd_rx_check snd_rx_check_chk #(
+    .HDRS  (POST_HDRS),
+    .HALVES(POST_HALVES)
+) u_rx_check_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .link_up    (ctl.link_up),

@@ -8,8 +8,6 @@ package snd_rx_pkg;
 
   localparam int PAYLOAD_DW_W = 11;
   localparam int BEATS_W = 9;
-  localparam int PH_USED_W = 5;
-  localparam int PD_USED_W = 8;
   localparam int FUNC_W = 3;
   localparam int FUNCS = 8;
 

@@ -6,39 +6,45 @@
 module snd_rx_post_buf
   import snd_pkg::*;
   import snd_rx_pkg::*;
-(
+#(
+    parameter  int HDRS   = PRX_HDRS,
+    parameter  int HALVES = PRX_HALVES,
+    localparam int HALF_W = $clog2(HALVES),
+    localparam int PH_W   = $clog2(HDRS) + 1,
+    localparam int PD_W   = HALF_W + 1
+) (
     input logic clk,
     input logic rst_n,
 
     // Payload write, one half-line per beat
     input logic                  wr_en,
-    input logic [PRX_HALF_W-1:0] wr_half,
+    input logic [    HALF_W-1:0] wr_half,
     input logic [TLP_KEEP_W-1:0] wr_mask,
     input logic [TLP_DATA_W-1:0] wr_data,
 
     // Release of a checked TLP
-    input  logic                  push,
-    input  logic [ TLP_HDR_W-1:0] push_hdr,
-    input  logic [ PD_USED_W-1:0] push_halves,
-    output logic [PRX_HALF_W-1:0] next_base,
+    input  logic                 push,
+    input  logic [TLP_HDR_W-1:0] push_hdr,
+    input  logic [     PD_W-1:0] push_halves,
+    output logic [   HALF_W-1:0] next_base,
 
     // Occupancy and the credits of a freed TLP
-    output logic [PH_USED_W-1:0] ph_used,
-    output logic [PD_USED_W-1:0] pd_used,
-    output logic                 free,
-    output logic [PD_USED_W-1:0] free_halves,
+    output logic [PH_W-1:0] ph_used,
+    output logic [PD_W-1:0] pd_used,
+    output logic            free,
+    output logic [PD_W-1:0] free_halves,
 
     snd_post_if.src post
 );
 
-  localparam int SLOT_W = $clog2(PRX_HDRS);
+  localparam int SLOT_W = $clog2(HDRS);
   localparam int PTR_W = SLOT_W + 1;
-  localparam int BANK_W = PRX_HALF_W - 1;
-  localparam int BANK_DEPTH = PRX_HALVES / 2;
+  localparam int BANK_W = HALF_W - 1;
+  localparam int BANK_DEPTH = HALVES / 2;
 
-  logic [ TLP_HDR_W-1:0] desc_hdr     [PRX_HDRS];
-  logic [PRX_HALF_W-1:0] desc_base    [PRX_HDRS];
-  logic [ PD_USED_W-1:0] desc_halves  [PRX_HDRS];
+  logic [ TLP_HDR_W-1:0] desc_hdr     [HDRS];
+  logic [    HALF_W-1:0] desc_base    [HDRS];
+  logic [      PD_W-1:0] desc_halves  [HDRS];
 
   logic [     PTR_W-1:0] push_ptr;
   logic [     PTR_W-1:0] show_ptr;
@@ -75,7 +81,7 @@ module snd_rx_post_buf
     end else begin
       if (push) begin
         push_ptr  <= push_ptr + 1'b1;
-        next_base <= next_base + PRX_HALF_W'(push_halves);
+        next_base <= next_base + HALF_W'(push_halves);
       end
       if (pop) begin
         show_ptr <= show_ptr + 1'b1;
@@ -103,8 +109,8 @@ module snd_rx_post_buf
   // when h is odd and both halves come out in the same cycle.
   assign even_wr      = wr_en && !wr_half[0];
   assign odd_wr       = wr_en && wr_half[0];
-  assign even_rd_addr = post.rd_half[PRX_HALF_W-1:1] + BANK_W'(post.rd_half[0]);
-  assign odd_rd_addr  = post.rd_half[PRX_HALF_W-1:1];
+  assign even_rd_addr = post.rd_half[HALF_W-1:1] + BANK_W'(post.rd_half[0]);
+  assign odd_rd_addr  = post.rd_half[HALF_W-1:1];
 
   snd_ram_2p #(
       .DEPTH(BANK_DEPTH),
@@ -112,7 +118,7 @@ module snd_rx_post_buf
   ) u_even_bank (
       .clk    (clk),
       .wr_en  (even_wr),
-      .wr_addr(wr_half[PRX_HALF_W-1:1]),
+      .wr_addr(wr_half[HALF_W-1:1]),
       .wr_mask(wr_mask),
       .wr_data(wr_data),
       .rd_en  (post.rd_en),
@@ -126,7 +132,7 @@ module snd_rx_post_buf
   ) u_odd_bank (
       .clk    (clk),
       .wr_en  (odd_wr),
-      .wr_addr(wr_half[PRX_HALF_W-1:1]),
+      .wr_addr(wr_half[HALF_W-1:1]),
       .wr_mask(wr_mask),
       .wr_data(wr_data),
       .rd_en  (post.rd_en),

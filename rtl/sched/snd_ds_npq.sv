@@ -6,9 +6,10 @@
 module snd_ds_npq
   import snd_pkg::*;
 #(
-    localparam int               PTR_W      = $clog2(NPQ_DEPTH),
-    localparam int               CNT_W      = $clog2(NPQ_DEPTH + 1),
-    localparam logic [CNT_W-1:0] FULL_COUNT = CNT_W'(NPQ_DEPTH)
+    parameter  int               DEPTH      = NPQ_DEPTH,
+    localparam int               PTR_W      = $clog2(DEPTH),
+    localparam int               CNT_W      = $clog2(DEPTH + 1),
+    localparam logic [CNT_W-1:0] FULL_COUNT = CNT_W'(DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,11 +37,11 @@ module snd_ds_npq
     output logic [CNT_W-1:0] count
 );
 
-  logic [ TLP_HDR_W-1:0] hdr_mem  [NPQ_DEPTH];
-  logic [          31:0] data_mem [NPQ_DEPTH];
-  logic [TLP_KEEP_W-1:0] keep_mem [NPQ_DEPTH];
-  logic [     SEQ_W-1:0] stamp_mem[NPQ_DEPTH];
-  logic [ NPQ_DEPTH-1:0] met;
+  logic [ TLP_HDR_W-1:0] hdr_mem  [DEPTH];
+  logic [          31:0] data_mem [DEPTH];
+  logic [TLP_KEEP_W-1:0] keep_mem [DEPTH];
+  logic [     SEQ_W-1:0] stamp_mem[DEPTH];
+  logic [     DEPTH-1:0] met;
   logic [     PTR_W-1:0] wr_ptr;
   logic [     PTR_W-1:0] rd_ptr;
 
@@ -73,7 +74,7 @@ module snd_ds_npq
     if (!rst_n) begin
       met <= '0;
     end else begin
-      for (int i = 0; i < NPQ_DEPTH; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (push && (wr_ptr == i[PTR_W-1:0])) begin
           met[i] <= seq_reached(p_granted, push_stamp);
         end else if (seq_reached(p_granted, stamp_mem[i])) begin

@@ -6,11 +6,13 @@
 module snd_ds_pq
   import snd_pkg::*;
 #(
-    localparam int                 LINE_W    = $clog2(PQ_DATA_LINES),
-    localparam int                 LPTR_W    = LINE_W + 1,
-    localparam int                 BEATS_W   = LINE_W + 1,
-    localparam logic [ LPTR_W-1:0] ALL_LINES = LPTR_W'(PQ_DATA_LINES),
-    localparam logic [BEATS_W-1:0] ONE_BEAT  = BEATS_W'(1'b1)
+    parameter  int                 DEPTH      = PQ_DEPTH,
+    parameter  int                 DATA_LINES = PQ_DATA_LINES,
+    localparam int                 LINE_W     = $clog2(DATA_LINES),
+    localparam int                 LPTR_W     = LINE_W + 1,
+    localparam int                 BEATS_W    = LINE_W + 1,
+    localparam logic [ LPTR_W-1:0] ALL_LINES  = LPTR_W'(DATA_LINES),
+    localparam logic [BEATS_W-1:0] ONE_BEAT   = BEATS_W'(1'b1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,7 +42,7 @@ module snd_ds_pq
 );
 
   localparam int DESC_W = TLP_HDR_W + BEATS_W + TLP_KEEP_W;
-  localparam int DCNT_W = $clog2(PQ_DEPTH + 1);
+  localparam int DCNT_W = $clog2(DEPTH + 1);
   localparam int PCNT_W = 2;
   localparam logic [PCNT_W-1:0] PBUF_DEPTH = 2'd2;
 
@@ -138,7 +140,7 @@ module snd_ds_pq
 
   snd_fifo #(
       .WIDTH(DESC_W),
-      .DEPTH(PQ_DEPTH)
+      .DEPTH(DEPTH)
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -219,7 +221,7 @@ module snd_ds_pq
   logic [    PCNT_W-1:0] pbuf_fill;
 
   snd_ram_2p #(
-      .DEPTH(PQ_DATA_LINES),
+      .DEPTH(DATA_LINES),
       .WIDTH(TLP_DATA_W)
   ) u_data_ram (
       .clk    (clk),

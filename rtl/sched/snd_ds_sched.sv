@@ -6,7 +6,10 @@
 module snd_ds_sched
   import snd_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT         = 0,
+    parameter int P_DEPTH      = PQ_DEPTH,
+    parameter int P_DATA_LINES = PQ_DATA_LINES,
+    parameter int NP_DEPTH     = NPQ_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -96,7 +99,10 @@ module snd_ds_sched
   logic [     SEQ_W-1:0] p_enq;
   logic [     SEQ_W-1:0] p_granted;
 
-  snd_ds_pq u_pq (
+  snd_ds_pq #(
+      .DEPTH     (P_DEPTH),
+      .DATA_LINES(P_DATA_LINES)
+  ) u_pq (
       .clk       (clk),
       .rst_n     (rst_n),
       .active    (ctl.active),
@@ -130,7 +136,7 @@ module snd_ds_sched
   // ===========================================================================
   // Non-posted queue
   // ===========================================================================
-  localparam int NP_CNT_W = $clog2(NPQ_DEPTH + 1);
+  localparam int NP_CNT_W = $clog2(NP_DEPTH + 1);
 
   logic                  np_full;
   logic                  np_push;
@@ -148,7 +154,9 @@ module snd_ds_sched
   assign np_req.ready = rst_n && (!np_full || np_drop);
   assign np_push      = np_req.valid && np_req.ready && !np_drop;
 
-  snd_ds_npq u_npq (
+  snd_ds_npq #(
+      .DEPTH(NP_DEPTH)
+  ) u_npq (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (ctl.flush),

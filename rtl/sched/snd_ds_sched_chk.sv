@@ -6,13 +6,16 @@
 module snd_ds_sched_chk
   import snd_pkg::*;
 #(
+    parameter  int                  NP_DEPTH    = NPQ_DEPTH,
+    parameter  int                  P_LINES     = PQ_DATA_LINES,
+    localparam int                  LPTR_W      = $clog2(P_LINES) + 1,
     localparam int                  OWED_W      = 6,
-    localparam int                  SH_DEPTH    = 2 * NPQ_DEPTH,
+    localparam int                  SH_DEPTH    = 2 * NP_DEPTH,
     localparam int                  SH_PTR_W    = $clog2(SH_DEPTH),
     localparam int                  SH_CNT_W    = $clog2(SH_DEPTH + 1),
     localparam logic [         4:0] MAX_P_BEATS = 5'd16,
-    localparam logic [SH_CNT_W-1:0] NPQ_FULL    = SH_CNT_W'(NPQ_DEPTH),
-    localparam logic [         6:0] ALL_LINES   = 7'(PQ_DATA_LINES)
+    localparam logic [SH_CNT_W-1:0] NPQ_FULL    = SH_CNT_W'(NP_DEPTH),
+    localparam logic [  LPTR_W-1:0] ALL_LINES   = LPTR_W'(P_LINES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -71,20 +74,20 @@ module snd_ds_sched_chk
     input logic [TAG_W-1:0] txnp_tag,
 
     // Internal queues
-    input logic       desc_push,
-    input logic       desc_push_ready,
-    input logic       desc_pop,
-    input logic       desc_valid,
-    input logic       pbuf_push,
-    input logic       pbuf_push_ready,
-    input logic       pbuf_pop,
-    input logic       pbuf_valid,
-    input logic       line_write,
-    input logic [6:0] lines_used,
-    input logic       npq_push,
-    input logic       npq_full,
-    input logic       npq_pop,
-    input logic       npq_valid
+    input logic              desc_push,
+    input logic              desc_push_ready,
+    input logic              desc_pop,
+    input logic              desc_valid,
+    input logic              pbuf_push,
+    input logic              pbuf_push_ready,
+    input logic              pbuf_pop,
+    input logic              pbuf_valid,
+    input logic              line_write,
+    input logic [LPTR_W-1:0] lines_used,
+    input logic              npq_push,
+    input logic              npq_full,
+    input logic              npq_pop,
+    input logic              npq_valid
 );
 
   // ===========================================================================
@@ -584,7 +587,10 @@ module snd_ds_sched_chk
 
 endmodule
 
-bind snd_ds_sched snd_ds_sched_chk u_chk (
+bind snd_ds_sched snd_ds_sched_chk #(
+    .NP_DEPTH(NP_DEPTH),
+    .P_LINES (P_DATA_LINES)
+) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .active         (ctl.active),
