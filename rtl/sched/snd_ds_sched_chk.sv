@@ -6,6 +6,7 @@
 module snd_ds_sched_chk
   import snd_pkg::*;
 #(
+    parameter  int                  P_DEPTH     = PQ_DEPTH,
     parameter  int                  NP_DEPTH    = NPQ_DEPTH,
     parameter  int                  P_LINES     = PQ_DATA_LINES,
     localparam int                  LPTR_W      = $clog2(P_LINES) + 1,
@@ -13,6 +14,8 @@ module snd_ds_sched_chk
     localparam int                  SH_DEPTH    = 2 * NP_DEPTH,
     localparam int                  SH_PTR_W    = $clog2(SH_DEPTH),
     localparam int                  SH_CNT_W    = $clog2(SH_DEPTH + 1),
+    localparam int                  PO_DEPTH    = 2 * P_DEPTH,
+    localparam int                  PO_PTR_W    = $clog2(PO_DEPTH),
     localparam logic [         4:0] MAX_P_BEATS = 5'd16,
     localparam logic [SH_CNT_W-1:0] NPQ_FULL    = SH_CNT_W'(NP_DEPTH),
     localparam logic [  LPTR_W-1:0] ALL_LINES   = LPTR_W'(P_LINES)
@@ -179,20 +182,65 @@ module snd_ds_sched_chk
   end
 
   // ===========================================================================
+  // Headers of the posted TLPs owed to TX
+  // ===========================================================================
+  // Kept in queue order, so a posted TLP that passes another or leaves with
+  // a changed header is caught. The TLP held on TX at a flush is the oldest.
+  logic [TLP_HDR_W-1:0] po_hdr      [PO_DEPTH];
+  logic [TLP_HDR_W-1:0] p_first_hdr;
+  logic [ PO_PTR_W-1:0] po_rd;
+  logic [ PO_PTR_W-1:0] po_wr;
+  logic                 p_order_ok;
+
+  assign p_order_ok = (p_owed != '0) && (tx_hdr == po_hdr[po_rd]);
+
+  always_ff @(posedge clk) begin
+    if (p_hs && p_sop) begin
+      p_first_hdr <= p_hdr;
+    end
+    if (p_enq) begin
+      po_hdr[po_wr] <= p_sop ? p_hdr : p_first_hdr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      po_rd <= '0;
+      po_wr <= '0;
+    end else if (!link_up) begin
+      po_rd <= po_rd + PO_PTR_W'(p_sent);
+      po_wr <= po_rd + PO_PTR_W'(p_sent);
+    end else if (flush) begin
+      po_rd <= po_rd + PO_PTR_W'(p_sent);
+      po_wr <= po_rd + PO_PTR_W'(p_sent) + PO_PTR_W'(held_p);
+    end else begin
+      po_rd <= po_rd + PO_PTR_W'(p_sent);
+      po_wr <= po_wr + PO_PTR_W'(p_enq);
+    end
+  end
+
+  // ===========================================================================
   // Posted TLPs ahead of each queued NP
   // ===========================================================================
   // One more than the queue, for the NP held in the TX register
-  logic [  OWED_W-1:0] sh_ahead    [SH_DEPTH];
-  logic [SH_PTR_W-1:0] sh_rd;
-  logic [SH_PTR_W-1:0] sh_wr;
-  logic [SH_CNT_W-1:0] sh_count;
-  logic                np_enq;
-  logic [  OWED_W-1:0] ahead_now;
-  logic                np_order_ok;
+  logic [   OWED_W-1:0] sh_ahead    [SH_DEPTH];
+  logic [TLP_HDR_W-1:0] sh_hdr      [SH_DEPTH];
+  logic [ SH_PTR_W-1:0] sh_rd;
+  logic [ SH_PTR_W-1:0] sh_wr;
+  logic [ SH_CNT_W-1:0] sh_count;
+  logic                 np_enq;
+  logic [   OWED_W-1:0] ahead_now;
+  logic                 np_order_ok;
 
   assign np_enq      = np_hs && active && !flush;
   assign ahead_now   = p_owed - OWED_W'(p_sent);
-  assign np_order_ok = (sh_count != '0) && (sh_ahead[sh_rd] == '0);
+  assign np_order_ok = (sh_count != '0) && (sh_ahead[sh_rd] == '0) && (tx_hdr == sh_hdr[sh_rd]);
+
+  always_ff @(posedge clk) begin
+    if (np_enq) begin
+      sh_hdr[sh_wr] <= np_hdr;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,20 +275,27 @@ module snd_ds_sched_chk
   // ===========================================================================
   // Posted TLPs ahead of the completion at the input and on TX
   // ===========================================================================
-  logic              cin_valid;
-  logic [OWED_W-1:0] cin_ahead;
-  logic [OWED_W-1:0] cin_now;
-  logic              cout_valid;
-  logic [OWED_W-1:0] cout_ahead;
-  logic              cout_relaxed;
-  logic              cpl_in_tlp;
-  logic              cpl_queued;
-  logic              cpl_order_ok;
+  logic                 cin_valid;
+  logic [   OWED_W-1:0] cin_ahead;
+  logic [   OWED_W-1:0] cin_now;
+  logic                 cout_valid;
+  logic [   OWED_W-1:0] cout_ahead;
+  logic                 cout_relaxed;
+  logic [TLP_HDR_W-1:0] cout_hdr;
+  logic                 cpl_in_tlp;
+  logic                 cpl_queued;
+  logic                 cpl_order_ok;
 
   // A completion taken by an inactive or flushed port is dropped, not queued
   assign cpl_queued   = cpl_hs && cpl_sop && active && !flush;
   assign cin_now      = cin_valid ? sat_dec(cin_ahead, p_sent) : ahead_now;
-  assign cpl_order_ok = cout_valid && ((cout_ahead == '0) || cout_relaxed);
+  assign cpl_order_ok = cout_valid && ((cout_ahead == '0) || cout_relaxed) && (tx_hdr == cout_hdr);
+
+  always_ff @(posedge clk) begin
+    if (cpl_queued) begin
+      cout_hdr <= cpl_hdr;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -470,6 +525,8 @@ module snd_ds_sched_chk
   // ===========================================================================
   a_p_enqueued :
   assert property (@(posedge clk) disable iff (!rst_n) p_sent |-> p_owed != '0);
+  a_p_order :
+  assert property (@(posedge clk) disable iff (!rst_n) p_sent |-> p_order_ok);
   a_np_order :
   assert property (@(posedge clk) disable iff (!rst_n) np_sent |-> np_order_ok);
   a_cpl_order :
@@ -580,6 +637,7 @@ module snd_ds_sched_chk
       assert (!np_sent || np_order_ok);
       assert (!cpl_sent || cpl_order_ok);
       assert (!p_sent || (p_owed != '0));
+      assert (!p_sent || p_order_ok);
       assert (!tx_sop_hs || credit_ok);
     end
   end
@@ -588,6 +646,7 @@ module snd_ds_sched_chk
 endmodule
 
 bind snd_ds_sched snd_ds_sched_chk #(
+    .P_DEPTH (P_DEPTH),
     .NP_DEPTH(NP_DEPTH),
     .P_LINES (P_DATA_LINES)
 ) u_chk (
