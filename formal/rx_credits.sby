@@ -1,6 +1,6 @@
 # =============================================================================
 # rx_credits.sby
-# Receive credit balance, unbounded by induction
+# Receive credit balance, by induction
 # =============================================================================
 
 [options]

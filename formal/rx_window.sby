@@ -1,11 +1,11 @@
 # =============================================================================
 # rx_window.sby
-# Receive buffer occupancy within advertised credits
+# Receive buffer occupancy within advertised credits, by induction
 # =============================================================================
 
 [options]
-mode bmc
-depth 14
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla

@@ -1,11 +1,11 @@
 # =============================================================================
 # sched_order.sby
-# No request or completion passes a posted TLP
+# Posted order, requests and completions behind posted, by induction
 # =============================================================================
 
 [options]
-mode bmc
-depth 10
+mode prove
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -5,13 +5,19 @@
 
 module snd_ds_sched_fv
   import snd_pkg::*;
-(
+#(
+  // Reduced queues
+  parameter int P_DEPTH      = 2,
+  parameter int P_DATA_LINES = 4,
+  parameter int NP_DEPTH     = 2
+) (
   input  logic                  clk,
   input  logic                  rst_n,
 
   // Modes and port state
   input  logic                  tick,
   input  logic                  ro_en,
+  input  logic                  ido_en,
   input  logic [CTO_W-1:0]      cto_us,
   input  logic                  link_up,
   input  logic                  active,
@@ -51,7 +57,8 @@ module snd_ds_sched_fv
   input  logic [FC_HDR_W-1:0]   fc_cplh_limit,
   input  logic [FC_DATA_W-1:0]  fc_cpld_limit,
 
-  // Free choice of the request and completion to follow
+  // Free choice of the TLPs to follow
+  input  logic                  watch_p,
   input  logic                  watch_np,
   input  logic                  watch_cpl
 );
@@ -75,6 +82,7 @@ module snd_ds_sched_fv
   always_comb begin
     cfg.port              = '0;
     cfg.port[PORT].ro_en  = ro_en;
+    cfg.port[PORT].ido_en = ido_en;
     cfg.port[PORT].cto_us = cto_us;
     cfg.glb               = '0;
     cfg.tick              = tick;
@@ -112,7 +120,10 @@ module snd_ds_sched_fv
   assign tx.ready     = tx_ready;
 
   snd_ds_sched #(
-    .PORT (PORT)
+    .PORT         (PORT),
+    .P_DEPTH      (P_DEPTH),
+    .P_DATA_LINES (P_DATA_LINES),
+    .NP_DEPTH     (NP_DEPTH)
   ) u_sched (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -141,7 +152,6 @@ module snd_ds_sched_fv
   // NORMAL, is NORMAL only with the link up, and keeps the link down for at
   // least two cycles. Sources frame their TLPs within MPS and hold a
   // presented beat, and every queue entry has the class of its queue.
-  localparam int CNT_W = SEQ_W;
   localparam logic [9:0] MPS_DWS = 10'd64;
 
   function automatic logic is_posted(input logic [TLP_HDR_W-1:0] hdr);
@@ -261,23 +271,21 @@ module snd_ds_sched_fv
     end
   end
 
+
   // ===========================================================================
-  // Posted TLPs queued and done
+  // Transmit events
   // ===========================================================================
-  // A posted TLP is queued at its last beat unless a flush or an inactive
-  // port met it. It is done when its first beat is taken on TX, when a
-  // flush discards it before its first beat is presented, or at a link down.
-  logic             tx_hs;
-  logic             tx_first;
-  logic             tx_held_first;
-  logic             p_sent;
-  logic             np_sent;
-  logic             cpl_sent;
-  logic             p_bad;
-  logic             p_queue;
-  logic             p_hs;
-  logic [CNT_W-1:0] p_in;
-  logic [CNT_W-1:0] p_done;
+  localparam int OWED_W = $clog2(P_DEPTH + 2) + 1;
+  localparam int WAIT_W = $clog2(NP_DEPTH + 2) + 1;
+
+  logic tx_hs;
+  logic tx_first;
+  logic tx_held_first;
+  logic p_sent;
+  logic np_sent;
+  logic cpl_sent;
+  logic held_p;
+  logic held_np;
 
   assign tx_hs         = tx.valid && tx.ready;
   assign tx_first      = tx_hs && tx.sop;
@@ -285,14 +293,31 @@ module snd_ds_sched_fv
   assign p_sent        = tx_first && is_posted(tx.hdr);
   assign cpl_sent      = tx_first && is_cpl(tx.hdr);
   assign np_sent       = tx_first && !is_posted(tx.hdr) && !is_cpl(tx.hdr);
-  assign p_hs          = p_valid && p_req.ready;
-  assign p_queue       = p_hs && p_eop && active && !flush && !(p_bad && !p_sop);
+  assign held_p        = tx_held_first && is_posted(tx.hdr);
+  assign held_np       = tx_held_first && !is_posted(tx.hdr) && !is_cpl(tx.hdr);
+
+  function automatic logic [OWED_W-1:0] less_sent(input logic [OWED_W-1:0] count, input logic sent);
+    return (sent && (count != '0)) ? count - 1'b1 : count;
+  endfunction
+
+  // ===========================================================================
+  // Posted TLPs owed to TX
+  // ===========================================================================
+  // A posted TLP is owed from its last beat, unless a flush or an inactive
+  // port met it, until its first beat is taken on TX. A flush discards every
+  // owed TLP but the one held on TX, and a link down discards that one too.
+  logic              p_bad;
+  logic              p_hs;
+  logic              p_queue;
+  logic [OWED_W-1:0] p_owed;
+
+  assign p_hs    = p_valid && p_req.ready;
+  assign p_queue = p_hs && p_eop && active && !flush && !(p_bad && !p_sop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p_bad  <= 1'b0;
-      p_in   <= '0;
-      p_done <= '0;
+      p_owed <= '0;
     end else begin
       if (p_hs) begin
         p_bad <= !p_eop && ((p_bad && !p_sop) || flush || !active);
@@ -300,65 +325,104 @@ module snd_ds_sched_fv
         p_bad <= 1'b1;
       end
 
-      p_in <= p_in + CNT_W'(p_queue);
       if (!link_up) begin
-        p_done <= p_in;
+        p_owed <= '0;
       end else if (flush) begin
-        p_done <= p_in - CNT_W'(tx_held_first && is_posted(tx.hdr));
+        p_owed <= OWED_W'(held_p);
       end else begin
-        p_done <= p_done + CNT_W'(p_sent);
+        p_owed <= p_owed + OWED_W'(p_queue) - OWED_W'(p_sent);
       end
+    end
+  end
+
+  // ===========================================================================
+  // Followed posted TLP
+  // ===========================================================================
+  logic                 p_watch;
+  logic [OWED_W-1:0]    p_ahead;
+  logic [TLP_HDR_W-1:0] p_first_hdr;
+  logic [TLP_HDR_W-1:0] p_watch_hdr;
+  logic                 p_is_watched;
+
+  assign p_is_watched = p_watch && (p_ahead == '0);
+
+  always_ff @(posedge clk) begin
+    if (p_hs && p_sop) begin
+      p_first_hdr <= p_hdr;
+    end
+    if (!p_watch && p_queue && watch_p) begin
+      p_watch_hdr <= p_sop ? p_hdr : p_first_hdr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_watch <= 1'b0;
+      p_ahead <= '0;
+    end else if (p_watch) begin
+      if (!link_up || (p_sent && p_is_watched)) begin
+        p_watch <= 1'b0;
+      end else if (flush) begin
+        p_watch <= p_is_watched && held_p;
+      end else if (p_sent) begin
+        p_ahead <= p_ahead - 1'b1;
+      end
+    end else if (p_queue && watch_p) begin
+      p_watch <= 1'b1;
+      p_ahead <= p_owed - OWED_W'(p_sent);
     end
   end
 
   // ===========================================================================
   // Followed non-posted request
   // ===========================================================================
+  // Requests queued and not sent, the followed request's place among them,
+  // and the posted TLPs still owed that were queued before it.
   logic                 np_queue;
-  logic [CNT_W-1:0]     np_waiting;
+  logic [WAIT_W-1:0]    np_waiting;
   logic                 np_watch;
-  logic [CNT_W-1:0]     np_ahead;
-  logic [CNT_W-1:0]     np_stamp;
+  logic [WAIT_W-1:0]    np_ahead;
+  logic [OWED_W-1:0]    np_posted;
   logic [TLP_HDR_W-1:0] np_watch_hdr;
   logic                 np_is_watched;
-  logic [CNT_W-1:0]     np_gap;
 
   assign np_queue      = np_valid && np_req.ready && active && !flush;
   assign np_is_watched = np_watch && (np_ahead == '0);
-  assign np_gap        = p_done - np_stamp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       np_waiting <= '0;
       np_watch   <= 1'b0;
       np_ahead   <= '0;
+      np_posted  <= '0;
     end else begin
       if (!link_up) begin
         np_waiting <= '0;
       end else if (flush) begin
-        np_waiting <= CNT_W'(tx_held_first && !is_posted(tx.hdr) && !is_cpl(tx.hdr));
+        np_waiting <= WAIT_W'(held_np);
       end else begin
-        np_waiting <= np_waiting + CNT_W'(np_queue) - CNT_W'(np_sent);
+        np_waiting <= np_waiting + WAIT_W'(np_queue) - WAIT_W'(np_sent);
       end
 
       if (np_watch) begin
         if (!link_up || (np_sent && np_is_watched)) begin
           np_watch <= 1'b0;
         end else if (flush) begin
-          np_watch <= np_is_watched && tx_held_first && !is_posted(tx.hdr) && !is_cpl(tx.hdr);
-        end else if (np_sent) begin
-          np_ahead <= np_ahead - 1'b1;
+          np_watch <= np_is_watched && held_np;
+        end else begin
+          np_ahead  <= np_ahead - WAIT_W'(np_sent);
+          np_posted <= less_sent(np_posted, p_sent);
         end
       end else if (np_queue && watch_np) begin
-        np_watch <= 1'b1;
-        np_ahead <= np_waiting - CNT_W'(np_sent);
+        np_watch  <= 1'b1;
+        np_ahead  <= np_waiting - WAIT_W'(np_sent);
+        np_posted <= p_owed - OWED_W'(p_sent);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!np_watch && np_queue && watch_np) begin
-      np_stamp     <= p_in;
       np_watch_hdr <= np_hdr;
     end
   end
@@ -366,35 +430,33 @@ module snd_ds_sched_fv
   // ===========================================================================
   // Followed completion
   // ===========================================================================
+  // The posted TLPs ahead of a completion are those owed in the first cycle
+  // it is presented.
   logic                 cpl_first;
   logic                 cpl_waiting_q;
-  logic [CNT_W-1:0]     cpl_seen_stamp;
-  logic [CNT_W-1:0]     cpl_stamp_now;
+  logic [OWED_W-1:0]    cpl_wait_posted;
+  logic [OWED_W-1:0]    cpl_posted_now;
   logic                 cpl_queue;
-  logic [CNT_W-1:0]     cpl_pending;
+  logic [WAIT_W-1:0]    cpl_pending;
   logic                 cpl_watch;
-  logic [CNT_W-1:0]     cpl_ahead;
-  logic [CNT_W-1:0]     cpl_stamp;
+  logic [WAIT_W-1:0]    cpl_ahead;
+  logic [OWED_W-1:0]    cpl_posted;
   logic                 cpl_relaxed;
   logic [TLP_HDR_W-1:0] cpl_watch_hdr;
   logic                 cpl_is_watched;
-  logic [CNT_W-1:0]     cpl_gap;
 
-  // Stamp at the first cycle a completion is presented
   assign cpl_first      = cpl_valid && cpl_sop && !cpl_waiting_q;
-  assign cpl_stamp_now  = cpl_first ? p_in : cpl_seen_stamp;
+  assign cpl_posted_now = cpl_first ? p_owed - OWED_W'(p_sent) : less_sent(cpl_wait_posted, p_sent);
   assign cpl_queue      = cpl_valid && cpl.ready && cpl_sop && active && !flush;
   assign cpl_is_watched = cpl_watch && (cpl_ahead == '0);
-  assign cpl_gap        = p_done - cpl_stamp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cpl_waiting_q <= 1'b0;
+      cpl_waiting_q   <= 1'b0;
+      cpl_wait_posted <= '0;
     end else begin
-      cpl_waiting_q <= cpl_valid && cpl_sop && !cpl.ready;
-    end
-    if (cpl_first) begin
-      cpl_seen_stamp <= p_in;
+      cpl_waiting_q   <= cpl_valid && cpl_sop && !cpl.ready;
+      cpl_wait_posted <= cpl_posted_now;
     end
   end
 
@@ -403,29 +465,31 @@ module snd_ds_sched_fv
       cpl_pending <= '0;
       cpl_watch   <= 1'b0;
       cpl_ahead   <= '0;
+      cpl_posted  <= '0;
     end else begin
       if (!link_up) begin
         cpl_pending <= '0;
       end else begin
-        cpl_pending <= cpl_pending + CNT_W'(cpl_queue) - CNT_W'(cpl_sent);
+        cpl_pending <= cpl_pending + WAIT_W'(cpl_queue) - WAIT_W'(cpl_sent);
       end
 
       if (cpl_watch) begin
         if (!link_up || (cpl_sent && cpl_is_watched)) begin
           cpl_watch <= 1'b0;
-        end else if (cpl_sent) begin
-          cpl_ahead <= cpl_ahead - 1'b1;
+        end else begin
+          cpl_ahead  <= cpl_ahead - WAIT_W'(cpl_sent);
+          cpl_posted <= less_sent(cpl_posted, p_sent);
         end
       end else if (cpl_queue && watch_cpl) begin
-        cpl_watch <= 1'b1;
-        cpl_ahead <= cpl_pending - CNT_W'(cpl_sent);
+        cpl_watch  <= 1'b1;
+        cpl_ahead  <= cpl_pending - WAIT_W'(cpl_sent);
+        cpl_posted <= cpl_posted_now;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!cpl_watch && cpl_queue && watch_cpl) begin
-      cpl_stamp     <= cpl_stamp_now;
       cpl_relaxed   <= hdr_ro(cpl_hdr) && ro_en;
       cpl_watch_hdr <= cpl_hdr;
     end
@@ -444,6 +508,8 @@ module snd_ds_sched_fv
   logic [FC_DATA_W-1:0] limit_d_q [3];
   logic [2:0]           inf_h;
   logic [2:0]           inf_d;
+  logic [2:0]           inf_h_q;
+  logic [2:0]           inf_d_q;
   logic [FC_TYPES-1:0]  fc_inf_q;
   logic [1:0]           tx_class;
   logic [FC_DATA_W-1:0] tx_need;
@@ -455,6 +521,8 @@ module snd_ds_sched_fv
   assign limit_d = '{fc_pd_limit, fc_npd_limit, fc_cpld_limit};
   assign inf_h   = {fc_inf[FC_CPLH], fc_inf[FC_NPH], fc_inf[FC_PH]};
   assign inf_d   = {fc_inf[FC_CPLD], fc_inf[FC_NPD], fc_inf[FC_PD]};
+  assign inf_h_q = {fc_inf_q[FC_CPLH], fc_inf_q[FC_NPH], fc_inf_q[FC_PH]};
+  assign inf_d_q = {fc_inf_q[FC_CPLD], fc_inf_q[FC_NPD], fc_inf_q[FC_PD]};
 
   always_comb begin
     tx_class = is_posted(tx.hdr) ? 2'd0 : (is_cpl(tx.hdr) ? 2'd2 : 2'd1);
@@ -508,22 +576,330 @@ module snd_ds_sched_fv
     end
   end
 
+`ifdef SND_FV_ORDER
+  `define SND_FV_INDUCTION
+`elsif SND_FV_CREDIT
+  `define SND_FV_INDUCTION
+`endif
+
+`ifdef SND_FV_INDUCTION
+  // ===========================================================================
+  // Strengthening for induction
+  // ===========================================================================
+  // Harness counts against the scheduler's own queues. A posted TLP is owed
+  // while its descriptor is queued and not marked for discard, or while its
+  // first beat waits on TX. The followed request's stamp stands as many
+  // posted TLPs ahead of the grant count as the harness still counts ahead
+  // of it, less those a flush has marked for discard.
+  localparam int DPTR_W = $clog2(P_DEPTH);
+  localparam int NPTR_W = $clog2(NP_DEPTH);
+  localparam int DESC_W = TLP_HDR_W + $clog2(P_DATA_LINES) + 1 + TLP_KEEP_W;
+  localparam logic [1:0] CUR_CPL = 2'd2;
+
+  logic                 out_first;
+  logic [TLP_HDR_W-1:0] out_hdr;
+  logic                 out_p;
+  logic                 out_np;
+  logic                 out_cpl;
+  logic [OWED_W-1:0]    desc_count;
+  logic [OWED_W-1:0]    disc_pending;
+  logic [OWED_W-1:0]    live_p;
+  logic [WAIT_W-1:0]    np_count;
+  logic [DPTR_W-1:0]    desc_rd;
+  logic [NPTR_W-1:0]    np_rd;
+  logic [DPTR_W-1:0]    p_slot;
+  logic [NPTR_W-1:0]    np_slot;
+  logic [SEQ_W-1:0]     np_lead;
+  logic [SEQ_W-1:0]     cpl_lead;
+  logic [OWED_W-1:0]    np_beyond;
+  logic [OWED_W-1:0]    cpl_beyond;
+  logic [FC_HDR_W-1:0]  used_h_rtl [3];
+  logic [FC_DATA_W-1:0] used_d_rtl [3];
+  logic [2:0]           out_class;
+  logic [FC_DATA_W-1:0] out_need;
+
+  typedef logic [$clog2(2 * P_DEPTH)-1:0] chk_po_ptr_t;
+  typedef logic [$clog2(2 * NP_DEPTH)-1:0] chk_sh_ptr_t;
+
+  chk_sh_ptr_t          chk_slot;
+  logic [NPTR_W-1:0]    entry;
+  logic [SEQ_W-1:0]     entry_lead;
+
+  function automatic logic [TLP_HDR_W-1:0] desc_hdr(input logic [DPTR_W-1:0] slot);
+    return u_sched.u_pq.u_desc_fifo.mem[slot][DESC_W-1-:TLP_HDR_W];
+  endfunction
+
+  always_comb begin
+    out_first    = u_sched.out_valid_q && u_sched.out_sop_q;
+    out_hdr      = u_sched.out_hdr_q;
+    out_np       = out_first && u_sched.out_np_q;
+    out_p        = out_first && !u_sched.out_np_q && is_posted(out_hdr);
+    out_cpl      = out_first && !u_sched.out_np_q && is_cpl(out_hdr);
+    desc_count   = OWED_W'(u_sched.u_pq.desc_count);
+    disc_pending = OWED_W'(u_sched.u_pq.disc_pending);
+    live_p       = desc_count - disc_pending;
+    np_count     = WAIT_W'(u_sched.u_npq.count);
+    desc_rd      = u_sched.u_pq.u_desc_fifo.rd_ptr;
+    np_rd        = u_sched.u_npq.rd_ptr;
+    p_slot       = desc_rd + DPTR_W'(disc_pending + p_ahead - OWED_W'(out_p));
+    np_slot      = np_rd + NPTR_W'(np_ahead - WAIT_W'(out_np));
+    np_lead      = u_sched.u_npq.stamp_mem[np_slot] - u_sched.p_granted;
+    cpl_lead     = u_sched.cpl_stamp_q - u_sched.p_granted;
+    np_beyond    = (OWED_W'(np_lead) > disc_pending) ? OWED_W'(np_lead) - disc_pending : '0;
+    cpl_beyond   = (OWED_W'(cpl_lead) > disc_pending) ? OWED_W'(cpl_lead) - disc_pending : '0;
+
+    used_h_rtl   = '{u_sched.ph_used, u_sched.nph_used, u_sched.cplh_used};
+    used_d_rtl   = '{u_sched.pd_used, u_sched.npd_used, u_sched.cpld_used};
+    out_class    = {out_cpl, out_np, out_p};
+    out_need     = data_need(out_hdr);
+  end
+
+  always_comb begin
+    chk_slot   = '0;
+    entry      = '0;
+    entry_lead = '0;
+    if (started && rst_n) begin
+      // Port state and framing
+      assert (link_up_q == u_sched.link_up_q);
+      assert (link_up_q || !u_sched.out_valid_q);
+      assert (p_open == u_sched.u_pq.asm_busy);
+      assert (p_bad == u_sched.u_pq.asm_drop);
+      assert (!p_bad || p_open);
+      assert (cpl_open == ((u_sched.cur_q == CUR_CPL) || u_sched.cpl_sink_q));
+      assert (!((u_sched.cur_q == CUR_CPL) && u_sched.cpl_sink_q));
+      assert (u_sched.cur_q != 2'd3);
+      if (out_first) begin
+        assert (u_sched.out_np_q ? is_request(out_hdr) : (is_posted(out_hdr) || is_cpl(out_hdr)));
+      end
+
+      // Queue classes
+      if (p_open && !p_bad) begin
+        assert (is_posted(u_sched.u_pq.asm_hdr));
+        assert (u_sched.u_pq.asm_hdr == p_first_hdr);
+      end
+      assert (desc_count <= OWED_W'(P_DEPTH));
+      assert (u_sched.u_pq.u_desc_fifo.wr_ptr == DPTR_W'(desc_rd + DPTR_W'(desc_count)));
+      for (int k = 0; k < P_DEPTH; k++) begin
+        if (OWED_W'(k) < desc_count) begin
+          assert (is_posted(desc_hdr(desc_rd + DPTR_W'(k))));
+        end
+      end
+      assert (np_count <= WAIT_W'(NP_DEPTH));
+      assert (u_sched.u_npq.wr_ptr == NPTR_W'(np_rd + NPTR_W'(np_count)));
+      for (int k = 0; k < NP_DEPTH; k++) begin
+        if (WAIT_W'(k) < np_count) begin
+          assert (is_request(u_sched.u_npq.hdr_mem[np_rd + NPTR_W'(k)]));
+        end
+      end
+
+`ifdef SND_FV_ORDER
+      // Counts
+      assert (disc_pending <= desc_count);
+      assert (active_q || (disc_pending == desc_count));
+      assert (active_q || (np_count == '0));
+      assert (SEQ_W'(u_sched.p_enq - u_sched.p_granted) == SEQ_W'(desc_count));
+      assert (p_owed == live_p + OWED_W'(out_p));
+      assert (np_waiting == np_count + WAIT_W'(out_np));
+      assert (cpl_pending == WAIT_W'(out_cpl));
+
+      // Followed posted TLP
+      if (p_watch) begin
+        assert (p_ahead < p_owed);
+        if (out_p && (p_ahead == '0)) begin
+          assert (out_hdr == p_watch_hdr);
+        end else begin
+          assert (desc_hdr(p_slot) == p_watch_hdr);
+        end
+      end
+
+      // Followed request
+      if (np_watch) begin
+        assert (np_ahead < np_waiting);
+        if (out_np && (np_ahead == '0)) begin
+          assert (out_hdr == np_watch_hdr);
+          assert (np_posted == '0);
+        end else begin
+          assert (u_sched.u_npq.hdr_mem[np_slot] == np_watch_hdr);
+          if (u_sched.u_npq.met[np_slot]) begin
+            assert (np_posted <= OWED_W'(out_p));
+          end else begin
+            assert (np_lead <= SEQ_W'(desc_count));
+            assert (OWED_W'(np_lead) >= disc_pending);
+            assert (np_posted == np_beyond + OWED_W'(out_p));
+          end
+        end
+      end
+
+      // Completion at the input, and the followed one on TX
+      if (u_sched.cpl_seen_q && !u_sched.cpl_met_q) begin
+        assert (cpl_lead <= SEQ_W'(desc_count));
+      end
+      if (cpl_waiting_q) begin
+        assert (u_sched.cpl_seen_q);
+        if (u_sched.cpl_met_q) begin
+          assert (cpl_wait_posted <= OWED_W'(out_p));
+        end else begin
+          assert (cpl_wait_posted <= cpl_beyond + OWED_W'(out_p));
+        end
+      end else if (u_sched.cpl_seen_q) begin
+        assert (p_owed == OWED_W'(out_p));
+      end
+      if (cpl_watch) begin
+        assert (cpl_ahead == '0);
+        assert (out_cpl);
+        assert (out_hdr == cpl_watch_hdr);
+        assert (cpl_relaxed || (cpl_posted == '0));
+      end
+`endif
+
+`ifdef SND_FV_CHK
+      // Checker shadows against the harness counts and the queues
+      assert (u_sched.u_chk.link_up_q == link_up_q);
+      assert (u_sched.u_chk.p_busy == p_open);
+      assert (u_sched.u_chk.p_bad == p_bad);
+      assert (u_sched.u_chk.p_owed == 6'(p_owed));
+      if (p_open) begin
+        assert (u_sched.u_chk.p_first_hdr == p_first_hdr);
+      end
+      assert (u_sched.u_chk.po_wr == chk_po_ptr_t'(u_sched.u_chk.po_rd + chk_po_ptr_t'(p_owed)));
+      for (int k = 0; k < P_DEPTH + 1; k++) begin
+        if (OWED_W'(k) < p_owed) begin
+          if (out_p && (k == 0)) begin
+            assert (u_sched.u_chk.po_hdr[u_sched.u_chk.po_rd] == out_hdr);
+          end else begin
+            assert (u_sched.u_chk.po_hdr[chk_po_ptr_t'(u_sched.u_chk.po_rd + chk_po_ptr_t'(k))] ==
+                    desc_hdr(desc_rd + DPTR_W'(disc_pending + OWED_W'(k) - OWED_W'(out_p))));
+          end
+        end
+      end
+
+      assert (WAIT_W'(u_sched.u_chk.sh_count) == np_waiting);
+      assert (u_sched.u_chk.sh_wr == chk_sh_ptr_t'(u_sched.u_chk.sh_rd + chk_sh_ptr_t'(np_waiting)));
+      for (int k = 0; k < NP_DEPTH + 1; k++) begin
+        if (WAIT_W'(k) < np_waiting) begin
+          chk_slot = u_sched.u_chk.sh_rd + chk_sh_ptr_t'(k);
+          if (out_np && (k == 0)) begin
+            assert (u_sched.u_chk.sh_hdr[chk_slot] == out_hdr);
+            assert (u_sched.u_chk.sh_ahead[chk_slot] == '0);
+          end else begin
+            entry      = np_rd + NPTR_W'(WAIT_W'(k) - WAIT_W'(out_np));
+            entry_lead = u_sched.u_npq.stamp_mem[entry] - u_sched.p_granted;
+            assert (u_sched.u_chk.sh_hdr[chk_slot] == u_sched.u_npq.hdr_mem[entry]);
+            if (u_sched.u_npq.met[entry]) begin
+              assert (u_sched.u_chk.sh_ahead[chk_slot] <= 6'(out_p));
+            end else begin
+              assert (entry_lead <= SEQ_W'(desc_count));
+              assert (OWED_W'(entry_lead) >= disc_pending);
+              assert (u_sched.u_chk.sh_ahead[chk_slot] ==
+                      6'(OWED_W'(entry_lead) - disc_pending + OWED_W'(out_p)));
+            end
+          end
+        end
+      end
+
+      assert (u_sched.u_chk.cpl_in_tlp == cpl_open);
+      assert (u_sched.u_chk.cin_valid == cpl_waiting_q);
+      if (cpl_waiting_q) begin
+        if (u_sched.cpl_met_q) begin
+          assert (u_sched.u_chk.cin_ahead <= 6'(out_p));
+        end else begin
+          assert (u_sched.u_chk.cin_ahead <= 6'(cpl_beyond + OWED_W'(out_p)));
+        end
+      end
+      assert (u_sched.u_chk.cout_valid == out_cpl);
+      if (out_cpl) begin
+        assert (u_sched.u_chk.cout_hdr == out_hdr);
+        assert (u_sched.u_chk.cout_relaxed || (u_sched.u_chk.cout_ahead == '0));
+      end
+
+      for (int i = 0; i < 3; i++) begin
+        assert (u_sched.u_chk.used_h[i] == used_h[i]);
+        assert (u_sched.u_chk.used_d[i] == used_d[i]);
+      end
+`endif
+`ifdef SND_FV_CREDIT
+      // Consumed counts, with the TLP whose first beat waits on TX counted
+      // by the scheduler only, and that TLP within the last limits
+      if (link_up_q) begin
+        for (int i = 0; i < 3; i++) begin
+          assert (used_h_rtl[i] == used_h[i] + FC_HDR_W'(out_class[i]));
+          assert (used_d_rtl[i] == used_d[i] + (out_class[i] ? out_need : '0));
+          if (out_class[i] && !inf_h_q[i]) begin
+            assert (FC_HDR_W'(limit_h_q[i] - used_h[i] - 1'b1) <= FC_HDR_W'(1 << (FC_HDR_W - 1)));
+          end
+          if (out_class[i] && !inf_d_q[i]) begin
+            assert (FC_DATA_W'(limit_d_q[i] - used_d[i] - out_need) <= FC_DATA_W'(1 << (FC_DATA_W - 1)));
+          end
+        end
+      end
+`endif
+    end
+  end
+`endif
+
+`ifdef SND_FV_COVER
+  // ===========================================================================
+  // Reach of the reduced queues
+  // ===========================================================================
+  // The queues fill, drain again, and a followed request or completion
+  // waits behind posted TLPs, so that a bounded run of this depth is known
+  // to meet the full and waiting cases.
+  logic np_behind;
+  logic cpl_behind;
+  logic p_filled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_behind  <= 1'b0;
+      cpl_behind <= 1'b0;
+      p_filled   <= 1'b0;
+    end else begin
+      if (!np_watch && np_queue && watch_np) begin
+        np_behind <= p_owed != '0;
+      end
+      if (!cpl_watch && cpl_queue && watch_cpl) begin
+        cpl_behind <= (cpl_first ? p_owed : cpl_wait_posted) != '0;
+      end
+      if (u_sched.u_pq.desc_count == P_DEPTH) begin
+        p_filled <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      cover (u_sched.u_pq.desc_count == P_DEPTH);
+      cover (u_sched.u_pq.lines_used == P_DATA_LINES);
+      cover (u_sched.u_npq.count == NP_DEPTH);
+      cover (p_filled && (p_owed == '0) && link_up && active);
+      cover (np_sent && np_is_watched && np_behind);
+      cover (cpl_sent && cpl_is_watched && cpl_behind && !cpl_relaxed);
+      cover (cpl_sent && cpl_is_watched && cpl_relaxed && (cpl_posted != '0));
+      cover (p_sent && p_is_watched && (p_owed > OWED_W'(1)));
+    end
+  end
+`endif
+
   // ===========================================================================
   // Properties
   // ===========================================================================
   always_comb begin
     if (started && rst_n) begin
 `ifdef SND_FV_ORDER
-      // No request or completion passes a posted TLP queued before it
+      // Posted TLPs leave in order, and no request or completion passes a
+      // posted TLP queued before it
+      assert (!p_sent || (p_owed != '0));
+      if (p_sent && p_is_watched) begin
+        assert (tx.hdr == p_watch_hdr);
+      end
       if (np_sent && np_is_watched) begin
-        assert (!np_gap[CNT_W-1]);
+        assert (np_posted == '0);
         assert (tx.hdr == np_watch_hdr);
       end
       if (cpl_sent && cpl_is_watched) begin
-        assert (cpl_relaxed || !cpl_gap[CNT_W-1]);
+        assert (cpl_relaxed || (cpl_posted == '0));
         assert (tx.hdr == cpl_watch_hdr);
       end
-      assert (!p_sent || (p_in != p_done));
 `endif
 `ifdef SND_FV_CREDIT
       // Partner credits are never exceeded
@@ -538,5 +914,7 @@ module snd_ds_sched_fv
 `endif
     end
   end
+
+`undef SND_FV_INDUCTION
 
 endmodule

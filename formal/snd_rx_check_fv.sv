@@ -6,7 +6,11 @@
 module snd_rx_check_fv
   import snd_pkg::*;
   import snd_rx_pkg::*;
-(
+#(
+  // Reduced posted buffer
+  parameter int POST_HDRS   = 4,
+  parameter int POST_HALVES = 32
+) (
   input logic                  clk,
   input logic                  rst_n,
 
@@ -40,7 +44,11 @@ module snd_rx_check_fv
 );
 
   localparam int PORT   = 0;
-  localparam int SLOT_W = $clog2(PRX_HDRS) + 1;
+  localparam int                   SLOT_W = $clog2(POST_HDRS) + 1;
+  localparam int                   PH_W   = $clog2(POST_HDRS) + 1;
+  localparam int                   PD_W   = $clog2(POST_HALVES) + 1;
+  localparam logic [FC_HDR_W-1:0]  PH_ADV = FC_HDR_W'(POST_HDRS);
+  localparam logic [FC_DATA_W-1:0] PD_ADV = FC_DATA_W'(POST_HALVES);
 
   snd_cfg_if   cfg ();
   snd_ctl_if   ctl ();
@@ -92,7 +100,9 @@ module snd_rx_check_fv
   assign fence.retired = retired;
 
   snd_rx_check #(
-    .PORT (PORT)
+    .PORT        (PORT),
+    .POST_HDRS   (POST_HDRS),
+    .POST_HALVES (POST_HALVES)
   ) u_rx (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -223,7 +233,7 @@ module snd_rx_check_fv
   // occupancy never has to be summed.
   logic [FC_DATA_W-1:0] pushed_total;
   logic [FC_DATA_W-1:0] freed_total;
-  logic [FC_DATA_W-1:0] end_total [PRX_HDRS];
+  logic [FC_DATA_W-1:0] end_total [POST_HDRS];
   logic [SLOT_W-2:0]    head;
   logic [SLOT_W-2:0]    tail;
 
@@ -263,14 +273,14 @@ module snd_rx_check_fv
   always_comb begin
     if (started && rst_n) begin
       // Occupancy within the advertised credits
-      `SND_FV_WINDOW (u_rx.ph_used <= PH_USED_W'(ADV_PH));
-      `SND_FV_WINDOW (u_rx.pd_used <= PD_USED_W'(ADV_PD));
-      `SND_FV_WINDOW (window <= SLOT_W'(PRX_HDRS));
+      `SND_FV_WINDOW (u_rx.ph_used <= PH_W'(POST_HDRS));
+      `SND_FV_WINDOW (u_rx.pd_used <= PD_W'(POST_HALVES));
+      `SND_FV_WINDOW (window <= SLOT_W'(POST_HDRS));
       `SND_FV_WINDOW (window_shown <= window);
       `SND_FV_WINDOW (window_shown == shown);
       `SND_FV_WINDOW (FC_DATA_W'(u_rx.pd_used) == pushed_total - freed_total);
-      for (int i = 0; i < PRX_HDRS; i++) begin
-        if (((SLOT_W - 1)'(i) - head < (SLOT_W - 1)'(window)) || (window == SLOT_W'(PRX_HDRS))) begin
+      for (int i = 0; i < POST_HDRS; i++) begin
+        if (((SLOT_W - 1)'(i) - head < (SLOT_W - 1)'(window)) || (window == SLOT_W'(POST_HDRS))) begin
           `SND_FV_WINDOW (end_total[i] - freed_total <= FC_DATA_W'(u_rx.pd_used));
           `SND_FV_WINDOW (end_total[i] - freed_total >= FC_DATA_W'(u_rx.u_post_buf.desc_halves[i]));
           if ((SLOT_W - 1)'(i) == head) begin
@@ -305,17 +315,17 @@ module snd_rx_check_fv
         `SND_FV_WINDOW ((u_rx.tlp.kind == KIND_WRITE) && !u_rx.over_q);
       end
       if (counted && u_rx.tlp.posted_fc && !u_rx.over_q) begin
-        `SND_FV_WINDOW (u_rx.ph_used < PH_USED_W'(ADV_PH));
-        `SND_FV_WINDOW ({4'd0, u_rx.pd_used} + u_rx.tlp.data_credits <= ADV_PD);
+        `SND_FV_WINDOW (u_rx.ph_used < PH_W'(POST_HDRS));
+        `SND_FV_WINDOW (FC_DATA_W'(u_rx.pd_used) + u_rx.tlp.data_credits <= PD_ADV);
       end
 
 `ifdef SND_FV_RX_BALANCE
       // Credits held by the partner, with the TLP counted but not yet ended
       if (u_rx.link_up_q) begin
         assert (FC_HDR_W'(u_rx.fc_ph_alloc - u_rx.ph_rcvd + FC_HDR_W'(u_rx.ph_used) + ph_pending) ==
-                ADV_PH);
+                PH_ADV);
         assert (FC_DATA_W'(u_rx.fc_pd_alloc - u_rx.pd_rcvd + FC_DATA_W'(u_rx.pd_used) + pd_pending) ==
-                ADV_PD);
+                PD_ADV);
         assert (FC_DATA_W'(u_rx.fc_npd_alloc - u_rx.npd_rcvd + npd_pending) == ADV_NPD);
       end
 `endif
@@ -323,5 +333,31 @@ module snd_rx_check_fv
   end
 
 `undef SND_FV_WINDOW
+
+`ifdef SND_FV_COVER
+  // ===========================================================================
+  // Reach of the reduced buffer
+  // ===========================================================================
+  // Every header credit is taken, a TLP is refused for lack of credits or
+  // space, and a stored write of several beats is released and freed.
+  logic freed_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freed_write <= 1'b0;
+    end else if (u_rx.buf_free && (u_rx.free_halves >= PD_W'(4))) begin
+      freed_write <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      cover (u_rx.ph_used == PH_W'(POST_HDRS));
+      cover (u_rx.link_up_q && (u_rx.ph_rcvd == u_rx.fc_ph_alloc));
+      cover (u_rx.err.err[ERR_RX_OVERFLOW]);
+      cover (freed_write && (u_rx.ph_used == '0) && u_rx.link_up_q);
+    end
+  end
+`endif
 
 endmodule
