@@ -13,27 +13,52 @@ BUILD=$(mkdir -p "${FORMAL_BUILD:-../build/formal}" && cd "${FORMAL_BUILD:-../bu
 LIMIT=${FORMAL_LIMIT:-330}
 ONLY=${FORMAL_ONLY:-}
 
-passed=0
-failed=0
+# Tools
+for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla timeout; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "missing tool: $tool"
+    exit 1
+  fi
+done
 
-printf '%-14s %-16s %-10s %-10s %s\n' proof engine result depth seconds
+# Proofs
+proofs=()
 for sby in *.sby; do
   name=${sby%.sby}
-  if [[ -n "$ONLY" && " $ONLY " != *" $name "* ]]; then
-    continue
+  if [[ -z "$ONLY" || " $ONLY " == *" $name "* ]]; then
+    proofs+=("$name")
   fi
+done
+for name in $ONLY; do
+  if [[ ! -f "$name.sby" ]]; then
+    echo "no such proof: $name"
+    exit 1
+  fi
+done
+if (( ${#proofs[@]} == 0 )); then
+  echo "no proofs found"
+  exit 1
+fi
 
+passed=0
+failed=0
+total_start=$(date +%s)
+
+printf '%-14s %-6s %-16s %-6s %-10s %s\n' proof mode engine depth result seconds
+for name in "${proofs[@]}"; do
+  sby="$name.sby"
   mode=$(sed -n 's/^mode[[:space:]]*//p' "$sby" | head -1)
   depth=$(sed -n 's/^depth[[:space:]]*//p' "$sby" | head -1)
   engine=$(sed -n '/^\[engines\]/{n;p;}' "$sby" | head -1)
 
   # Run
+  rm -rf "$BUILD/$name"
   start=$(date +%s)
   timeout --kill-after=10 "$LIMIT" sby -f -d "$BUILD/$name" "$sby" > "$BUILD/$name.log" 2>&1
   rc=$?
   seconds=$(( $(date +%s) - start ))
 
-  # Verdict
+  # Verdict, a pass needs both the PASS status and a zero exit code
   status=$(awk '{print $1; exit}' "$BUILD/$name/status" 2>/dev/null)
   if (( rc == 124 || rc == 137 )); then
     result=timeout
@@ -43,21 +68,23 @@ for sby in *.sby; do
       FAIL)    result=fail ;;
       UNKNOWN) result=undecided ;;
       TIMEOUT) result=timeout ;;
+      ERROR)   result=error ;;
+      "")      result=no-status ;;
       *)       result=error ;;
     esac
+    if [[ "$result" == pass && "$rc" != 0 ]]; then
+      result=error
+    fi
   fi
 
-  if [[ "$mode" == prove ]]; then
-    bound=unbounded
-  else
-    bound=${depth:-20}
-  fi
+  # sby runs bmc to depth 20 and prove with induction length 20 by default
+  depth=${depth:-20}
   if [[ "$result" == fail ]]; then
     step=$(grep -o 'failed assertion .* step [0-9]*' "$BUILD/$name.log" | head -1 | awk '{print $NF}')
-    [[ -n "$step" ]] && bound="cex@$step"
+    [[ -n "$step" ]] && depth="cex@$step"
   fi
 
-  printf '%-14s %-16s %-10s %-10s %s\n' "$name" "$engine" "$result" "$bound" "$seconds"
+  printf '%-14s %-6s %-16s %-6s %-10s %s\n' "$name" "${mode:-?}" "${engine:-?}" "$depth" "$result" "$seconds"
   if [[ "$result" == pass ]]; then
     passed=$((passed + 1))
   else
@@ -65,5 +92,5 @@ for sby in *.sby; do
   fi
 done
 
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $(( $(date +%s) - total_start )) s"
 (( failed == 0 ))
