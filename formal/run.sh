@@ -77,8 +77,12 @@ for name in "${proofs[@]}"; do
     fi
   fi
 
-  # sby runs bmc to depth 20 and prove with induction length 20 by default
+  # sby runs bmc to depth 20 and prove with induction length 20 by default,
+  # and pdr has no depth
   depth=${depth:-20}
+  if [[ "$engine" == abc* && "$mode" == prove ]]; then
+    depth=-
+  fi
   if [[ "$result" == fail ]]; then
     step=$(grep -o 'failed assertion .* step [0-9]*' "$BUILD/$name.log" | head -1 | awk '{print $NF}')
     [[ -n "$step" ]] && depth="cex@$step"
