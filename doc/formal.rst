@@ -16,18 +16,22 @@ immediate assertions together with any auxiliary state they need. Harnesses
 reach internal signals by hierarchical reference, so that induction can be
 strengthened without touching the RTL.
 
-The units take their sizes from the package and have no parameters to
-shrink, so every proof runs at full size: 32 tag values with 16 in flight,
-16 posted and 16 non-posted TLPs per downstream queue, and 16 posted RX
-headers with 128 data credits. Where induction did not close within the time
-limit at that size, the proof is bounded and its depth is stated.
+The downstream scheduler and the receive checker take their queue sizes as
+parameters whose defaults are the package values. Their harnesses set them
+small so that induction closes in seconds, except for the scheduler's credit
+proof, which runs at the shipped sizes (sections 3.1 and 3.3). The other
+units are proved at the package sizes. Where induction did not close within
+the time limit, the proof is bounded and its depth is stated.
 
 ``make formal`` runs ``formal/run.sh``, which runs every ``formal/*.sby`` in
-``build/formal/`` with a limit of 330 seconds each. It prints one line per
-proof (name, engine, result, depth or ``unbounded``, seconds), then ``N
-passed, M failed``, and exits non-zero when any proof fails, is undecided,
-errs or times out. A failing line shows ``cex@S`` in place of the depth,
-with S the step of the first failing assertion.
+``build/formal/`` with a limit of 330 seconds each (``FORMAL_ONLY`` selects
+proofs by name). It prints one line per proof (name, mode, engine, depth,
+result, seconds), then ``N passed, M failed`` with the total time. The depth
+is the induction length for ``prove`` (a dash for ``abc pdr``), the bound
+for ``bmc`` and the search depth for ``cover``. A proof passes only when sby reports PASS and exits
+with zero. A failure, an undecided induction, an error, a missing status, a
+time-out or a missing tool fails the run. A failing line shows ``cex@S`` in
+place of the depth, with S the step of the first failing assertion.
 
 Two engines are used: ``abc pdr`` and ``smtbmc bitwuzla``. Yices is not
 used, because the installed Yices 2.7.0 returned a wrong model for the
@@ -44,16 +48,22 @@ forms of the same rules, which run in every Verilator simulation.
 =============  ===================  ==========================================  ====================================
 Proof          Unit                 Property                                    Concurrent form
 =============  ===================  ==========================================  ====================================
-sched_order    ``snd_ds_sched``     A non-posted request, and a completion      ``a_np_order``, ``a_cpl_order``,
-                                    without the RO exception, is never sent     ``a_p_enqueued``
-                                    while a posted TLP queued before it is
-                                    unsent. Requests and completions leave in
-                                    order with their headers unchanged.
+sched_order    ``snd_ds_sched``     Posted TLPs leave in queue order. No        ``a_p_order``, ``a_np_order``,
+                                    request, and no completion without the RO   ``a_cpl_order``, ``a_p_enqueued``
+                                    exception, is sent while a posted TLP
+                                    queued before it is unsent, with RO_EN
+                                    and IDO_EN set or clear. Every TLP leaves
+                                    with its header unchanged.
 sched_credit   ``snd_ds_sched``     Every TLP started on TX while the link is   ``a_credit``
-                                    up fits the partner's limits, counted from
-                                    zero at each port start.
-sched_chk      ``snd_ds_sched``     The checker's own immediate forms:          ``a_np_order``, ``a_cpl_order``,
-                                    ordering, enqueue and credit.               ``a_p_enqueued``, ``a_credit``
+                                    up fits the partner's limits under the
+                                    modulo rule, counted from zero at each
+                                    port start.
+sched_chk      ``snd_ds_sched``     The checker's own immediate forms:          ``a_p_order``, ``a_np_order``,
+                                    posted order, ordering, enqueue and         ``a_cpl_order``, ``a_p_enqueued``,
+                                    credit, with the two proofs above.          ``a_credit``
+sched_reach    ``snd_ds_sched``     Cover: the reduced queues fill and drain,   none
+                                    and a followed request or completion is
+                                    sent after waiting behind posted TLPs.
 tracker_tags   ``snd_cpl_tracker``  A tag is allocated only when not in         ``a_alloc_fresh``,
                                     flight, quarantined or waiting, and         ``a_alloc_not_held``,
                                     released only while in flight. The          ``a_free_owned``,
@@ -61,14 +71,19 @@ tracker_tags   ``snd_cpl_tracker``  A tag is allocated only when not in         
                                     record, the free list holds each free       ``a_count_match``,
                                     value once, and no value is lost.           ``a_values_kept``,
                                     Includes the checker's immediate forms.     ``a_max_in_flight``
-rx_window      ``snd_rx_check``     PH and PD in use never exceed 16 and 128.   ``a_ph_in_use``, ``a_pd_in_use``,
-                                    The released-TLP window and its payload     ``a_push_not_full``,
-                                    halves match the buffer occupancy.          ``a_write_in_free_space``
+rx_window      ``snd_rx_check``     PH and PD in use never exceed the           ``a_ph_in_use``, ``a_pd_in_use``,
+                                    advertised credits. The released-TLP        ``a_push_not_full``,
+                                    window and its payload halves match the     ``a_write_in_free_space``
+                                    buffer occupancy.
 rx_credits     ``snd_rx_check``     Allocated minus received plus held credits  ``a_ph_balance``, ``a_pd_balance``,
                                     equals the advertised value for PH, PD and  ``a_npd_balance``
                                     NPD whenever the link has been up for a
                                     cycle. Includes the checker's immediate
                                     forms.
+rx_reach       ``snd_rx_check``     Cover: every header credit is taken, a TLP  none
+                                    is refused for lack of credits or space,
+                                    and a stored write of several beats is
+                                    freed.
 cont_gate      ``snd_containment``  Gate and inactive in the cycle after a      ``a_gate_after_trigger``,
                                     trigger, contained with ``link_disable``    ``a_gate_is_state``,
                                     after a containing event, flush as one      ``a_flush_pulse``,
@@ -87,23 +102,93 @@ cont_gate      ``snd_containment``  Gate and inactive in the cycle after a      
 3.1 Scheduler
 -------------
 
-The ordering harness follows one non-posted request and one completion,
-each picked by a free input as it is queued. For the followed entry it
-records the number of posted TLPs queued before it, where a posted TLP
-counts as queued at its last beat unless a flush or an inactive port met it,
-and as done when its first beat is taken on TX or a flush discards it. The
-stamp of a completion is taken in the first cycle it is presented, as
-section 5 of the interface specification requires. The harness counts the
-requests and completions ahead of the followed one, so the check applies to
-the right TLP on TX, and compares its header.
+The scheduler takes the sizes of its queues as parameters. The harness
+sets them as given in the following table. Completions are not queued in
+the scheduler, so they have no size.
+
+=================  =======  ================  ============================
+Parameter          Shipped  ``sched_credit``  ``sched_order``, ``sched_chk``
+                                              and ``sched_reach``
+=================  =======  ================  ============================
+``P_DEPTH``        16       16                2
+``P_DATA_LINES``   64       64                4
+``NP_DEPTH``       16       16                2
+=================  =======  ================  ============================
+
+The parameters change only queue depths, pointer widths and the number of
+data lines. The stamps, sticky fence bits and credit checks do not depend
+on them. The ordering induction of ``sched_order`` also closed at the
+shipped sizes in one run outside ``make formal`` (144 s), which is too long
+for CI.
+
+The ordering harness follows one posted TLP, one non-posted request and one
+completion, each picked by a free input as it is queued. A posted TLP is
+owed from its last beat, unless a flush or an inactive port met it, until
+its first beat is taken on TX, a flush discards it or the link goes down.
+For each followed TLP the harness records how many owed posted TLPs were
+queued before it and counts them down as posted first beats leave. A
+followed request, or a completion without the RO exception, must leave with
+that count at zero, and a followed posted TLP must be the next posted TLP
+to leave once the count is zero. The count of a completion is taken in the
+first cycle it is presented, as section 5 of the interface specification
+requires. The harness also counts the TLPs of the same class ahead of the
+followed one, so the check applies to the right TLP on TX, and compares its
+header. RO_EN, IDO_EN and every attribute bit are free, so both modes are
+proved in every combination, and IDO never opens an exception downstream.
+The counts never exceed the queue sizes, so the property stays exact over
+runs in which the 8-bit sequence numbers wrap.
 
 The credit harness counts consumed credits per type at each TX first beat,
 restarting at the cycle ``link_up`` rises and counting a TLP taken in that
 cycle, and checks the modulo rule of section 3.2 of the interface
 specification.
 
-``sched_order`` and ``sched_credit`` remove the checker's immediate forms,
-which ``sched_chk`` proves on its own.
+All three proofs run by k-induction. The harness holds the strengthening
+invariants and reaches the scheduler by hierarchical reference. They state
+the following:
+
+- The harness's link, framing and drop state equal the scheduler's, and a
+  TX first beat that waits is a request exactly when ``out_np_q`` is set.
+- Every queued descriptor is a posted TLP and every NP entry a request, and
+  the header kept at a posted TLP's first beat is the one the harness kept.
+- The owed count equals the descriptors not marked for discard plus a
+  posted first beat waiting on TX. The request and completion counts equal
+  the NP queue plus a waiting request, and a waiting completion. With the
+  port inactive no descriptor is live and the NP queue is empty.
+- The enqueue count leads the grant count by the descriptors queued.
+- A followed TLP sits in the queue slot or the TX register that its count
+  points to, with its header.
+- For the followed request and for a completion waiting at the input, a
+  stamp without its sticky bit leads the grant count by no more than the
+  descriptors queued and by no less than those marked for discard. The
+  posted TLPs still counted ahead equal that lead, less the descriptors
+  marked for discard, plus a posted first beat waiting on TX. With the
+  sticky bit set, at most the posted first beat on TX is ahead.
+- While the link has been up, the scheduler's consumed counters equal the
+  harness's plus the TLP whose first beat waits on TX, and that TLP fits
+  the limits of the previous cycle.
+
+Induction starts from any state that meets these invariants, so credit
+counters near the wrap of the 8-bit header and 12-bit data counters, and
+stamps near the wrap of the 8-bit sequence numbers, are included.
+
+``sched_order`` and ``sched_credit`` remove the checker's formal cells.
+``sched_chk`` keeps them and proves the checker's immediate forms with both
+sets of invariants and with invariants that tie the checker's shadow queues
+to the harness's counts.
+
+``sched_reach`` is a cover run of depth 8 that shows the reduced-size
+environment is not vacuous. Both queues are full by step 3, the data lines
+by step 5, the queue has drained again by step 4, a followed request and a
+followed completion leave after waiting behind a posted TLP by step 6, an
+RO completion passes a posted TLP at step 3, and a followed posted TLP
+leaves behind another by step 5.
+
+Each proof was also run once against deliberate faults in a scratch copy:
+completions always eligible, RO without RO_EN, IDO accepted as an
+exception, requests always eligible, the PD check left out, and the
+checker's header queue read from the wrong end. Each fault made its proof
+fail.
 
 3.2 Completion tracker
 ----------------------
@@ -117,6 +202,12 @@ is a black box.
 3.3 Receive checker
 -------------------
 
+The receive checker takes the size of its posted buffer as parameters
+(``POST_HDRS`` and ``POST_HALVES``, 16 and 128 shipped), and the harness
+sets 4 headers and 32 payload halves. The buffer then holds two TLPs of the
+largest MPS, so both the header and the payload limit are reached. The
+advertised PH and PD follow the parameters.
+
 The receive proofs split one inductive argument in two. ``rx_window``
 asserts the window invariants: occupancy within the advertised credits, the
 released-TLP window and the shown count, the decoded class register, the
@@ -124,10 +215,16 @@ framing of the two-stage pipeline, and the space that was checked at a TLP's
 first beat. Payload halves are tracked as running totals. Each descriptor
 keeps the total pushed up to its end, so a push or a free changes one entry
 and the occupancy never has to be summed, which keeps the solver fast.
-``rx_credits`` takes the window invariants as assumptions and proves the
-credit balances by 1-induction with ``bitwuzla``. Facts of the header
-decoder that both use are proved in the same runs on a second decoder driven
-by a free header.
+``rx_window`` proves them by 2-induction. ``rx_credits`` takes the window
+invariants as assumptions and proves the credit balances by 1-induction.
+Facts of the header decoder that both use are proved in the same runs on a
+second decoder driven by a free header. At 8 headers and 64 halves the
+window induction did not finish within 400 s.
+
+``rx_reach`` is a cover run of depth 9. Every header credit is taken by
+step 6, and the buffer holds four TLPs at the same step. A TLP is refused
+for lack of credits or space at step 7, and a stored write of four or more
+halves has been freed, with the buffer empty again, at step 8.
 
 3.4 Containment
 ---------------
@@ -154,7 +251,7 @@ scheduler      Flush is high exactly in the cycle ``active`` falls, the port
                TLPs and hold a presented beat. While the link is up the
                partner's limits never fall, never stand more than half the
                counter range above the credits received, and the infinite
-               flags hold.
+               flags hold. RO_EN, IDO_EN, the tick and the timeout are free.
 tracker        Completion beats are framed, and ``rxc.busy`` is high on every
                beat and while a completion is open. A memory read carries 1
                to 512 bytes (the checker's own assumption).
@@ -174,27 +271,30 @@ containment    None beyond reset. All error sources, modes, register writes,
 5.1 Latest run
 --------------
 
-The results of ``make formal`` are given in the following table. The times
-were measured on a shared 8-thread host under load from other builds, so
-they vary from run to run.
+The results of ``make formal`` are given in the following table. The depth
+is the induction length for ``prove`` with ``smtbmc``, the bound for
+``bmc`` and the search depth for ``cover``. The times were measured on a
+shared 8-thread host under load from other builds (load average above 30),
+so they vary from run to run.
 
-=============  ================  ===========  =========  ========
-Proof          Engine            Result       Depth      Time (s)
-=============  ================  ===========  =========  ========
-cont_gate      abc pdr           pass         unbounded  2
-rx_credits     smtbmc bitwuzla   pass         unbounded  32
-rx_window      smtbmc bitwuzla   pass         14         136
-sched_chk      smtbmc bitwuzla   pass         8          19
-sched_credit   smtbmc bitwuzla   timeout      12         330
-sched_order    smtbmc bitwuzla   pass         10         66
-tracker_tags   smtbmc bitwuzla   pass         7          89
-=============  ================  ===========  =========  ========
+=============  =====  ================  ======  ======  ========
+Proof          Mode   Engine            Depth   Result  Time (s)
+=============  =====  ================  ======  ======  ========
+cont_gate      prove  abc pdr           none    pass    2
+rx_credits     prove  smtbmc bitwuzla   1       pass    19
+rx_reach       cover  smtbmc bitwuzla   9       pass    13
+rx_window      prove  smtbmc bitwuzla   2       pass    25
+sched_chk      prove  smtbmc bitwuzla   2       pass    52
+sched_credit   prove  smtbmc bitwuzla   3       pass    20
+sched_order    prove  smtbmc bitwuzla   3       pass    12
+sched_reach    cover  smtbmc bitwuzla   8       pass    16
+tracker_tags   bmc    smtbmc bitwuzla   7       pass    107
+=============  =====  ================  ======  ======  ========
 
-The latest run, made while a synthesis ran on the same host, ends with 6
-passed and 1 failed: ``sched_credit`` reached the 330 s limit at depth 12
-and counts as failed. An earlier run of the same RTL on a quieter host
-passed it in 272 s. A bounded proof of depth D covers every behaviour of the
-first D cycles after reset.
+The latest run ends with 9 passed and 0 failed in 267 s, of which the
+scheduler and receive proofs take 157 s. Every scheduler and receive proof
+is unbounded, and the two cover runs reach every cover point. A bounded
+proof of depth D covers every behaviour of the first D cycles after reset.
 
 5.2 Counterexamples
 -------------------
@@ -239,11 +339,13 @@ F-2    sched_chk      A completion with RO set is taken while RO_EN is      6
 
 The proofs leave out the following:
 
-- ``sched_order``, ``sched_credit``, ``tracker_tags`` and ``rx_window`` are
-  bounded. At their depths the downstream queues, the 16 tags in flight and
-  the 16 posted RX headers are never filled, so full-queue cases are covered
-  only by simulation. ``rx_credits`` is unbounded but rests on the window
-  invariants, which are proved only to the depth of ``rx_window``.
+- ``tracker_tags`` is bounded. At its depth the 16 tags in flight are never
+  all in use, so that case is covered only by simulation.
+- The scheduler and receive proofs are unbounded, but all except
+  ``sched_credit`` run at reduced sizes. That the shipped sizes behave the
+  same rests on the size parameters changing only depths and widths
+  (sections 3.1 and 3.3), on the one ordering run at the shipped sizes, and
+  on simulation.
 - Liveness is not proved: that every allocated tag is eventually released
   and that a contained port is answered within 128 cycles are checked by
   the concurrent forms and the tests only.
