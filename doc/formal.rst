@@ -17,27 +17,29 @@ immediate assertions together with any auxiliary state they need. Harnesses
 reach internal signals by hierarchical reference, so that induction can be
 strengthened without touching the RTL.
 
-The scheduler and the receive checker take their sizes from the package and
-are proved at full size: 16 posted and 16 non-posted TLPs per downstream
-queue, and 16 posted RX headers with 128 data credits. The completion
-tracker, the host read table and the device read queue have size parameters
-whose defaults are the package values, and their harnesses shrink them so
-that every pool fills, drains and wraps inside the proof. The host and DMA
-proofs run at the shipped sizes as well. Where induction
-did not close within the time limit, the proof is bounded and its depth is
-stated.
+The downstream scheduler and the receive checker take their queue sizes as
+parameters whose defaults are the package values. Their harnesses set them
+small so that induction closes in seconds, except for the scheduler's credit
+proof, which runs at the shipped sizes (sections 3.1 and 3.3). The
+completion tracker, the host read table and the device read queue also take
+their sizes as parameters with the package values as defaults, and their
+harnesses set them small so that every pool fills, drains and wraps inside
+the proof. The host and DMA proofs run at the shipped sizes as well
+(sections 3.2, 3.5 and 3.6). The containment unit is proved at the package
+size. Where induction did not close within the time limit, the proof is
+bounded and its depth is stated.
 
 ``make formal`` runs ``formal/run.sh``, which runs every ``formal/*.sby`` in
-``build/formal/`` with a limit of 330 seconds each. It prints one line per
-proof (name, engine, result, depth or ``unbounded``, seconds), then ``N
-passed, M failed``, and exits non-zero when any proof fails, is undecided,
-errs or times out. A failing line shows ``cex@S`` in place of the depth,
-with S the step of the first failing assertion.
-
-A cover run (``mode cover``) passes when every cover statement of its
-harness is reached within its depth. Each reduced-size proof has one, which
-shows that the pool states the proof relies on are reachable from reset
-under the harness assumptions.
+``build/formal/`` with a limit of 330 seconds each (``FORMAL_ONLY`` selects
+proofs by name). It prints one line per proof (name, mode, engine, depth,
+result, seconds), then ``N passed, M failed`` with the total time. The depth
+is the induction length for ``prove`` (a dash for ``abc pdr``), the bound
+for ``bmc`` and the search depth for ``cover``. A proof passes only when sby reports PASS and exits
+with zero. A failure, an undecided induction, an error, a missing status, a
+time-out or a missing tool fails the run. A failing line shows ``cex@S`` in
+place of the depth, with S the step of the first failing assertion. A cover
+run passes when every cover statement of its harness is reached within its
+depth.
 
 Two engines are used: ``abc pdr`` and ``smtbmc bitwuzla``. Yices is not
 used, because the installed Yices 2.7.0 returned a wrong model for the
@@ -54,16 +56,22 @@ forms of the same rules, which run in every Verilator simulation.
 =============  ===================  ==========================================  ====================================
 Proof          Unit                 Property                                    Concurrent form
 =============  ===================  ==========================================  ====================================
-sched_order    ``snd_ds_sched``     A non-posted request, and a completion      ``a_np_order``, ``a_cpl_order``,
-                                    without the RO exception, is never sent     ``a_p_enqueued``
-                                    while a posted TLP queued before it is
-                                    unsent. Requests and completions leave in
-                                    order with their headers unchanged.
+sched_order    ``snd_ds_sched``     Posted TLPs leave in queue order. No        ``a_p_order``, ``a_np_order``,
+                                    request, and no completion without the RO   ``a_cpl_order``, ``a_p_enqueued``
+                                    exception, is sent while a posted TLP
+                                    queued before it is unsent, with RO_EN
+                                    and IDO_EN set or clear. Every TLP leaves
+                                    with its header unchanged.
 sched_credit   ``snd_ds_sched``     Every TLP started on TX while the link is   ``a_credit``
-                                    up fits the partner's limits, counted from
-                                    zero at each port start.
-sched_chk      ``snd_ds_sched``     The checker's own immediate forms:          ``a_np_order``, ``a_cpl_order``,
-                                    ordering, enqueue and credit.               ``a_p_enqueued``, ``a_credit``
+                                    up fits the partner's limits under the
+                                    modulo rule, counted from zero at each
+                                    port start.
+sched_chk      ``snd_ds_sched``     The checker's own immediate forms:          ``a_p_order``, ``a_np_order``,
+                                    posted order, ordering, enqueue and         ``a_cpl_order``, ``a_p_enqueued``,
+                                    credit, with the two proofs above.          ``a_credit``
+sched_reach    ``snd_ds_sched``     Cover: the reduced queues fill and drain,   none
+                                    and a followed request or completion is
+                                    sent after waiting behind posted TLPs.
 tracker_tags   ``snd_cpl_tracker``  With 4 tag values and 2 in flight, a tag    ``a_alloc_fresh``,
                                     is allocated only when not in flight,       ``a_alloc_not_held``,
                                     quarantined or waiting out a flush, and     ``a_free_owned``,
@@ -79,14 +87,19 @@ tracker_reach  ``snd_cpl_tracker``  Cover: pool full with a value in            
                                     quarantine, a value reused after
                                     quarantine and after a flush, the pool
                                     drained after being full and filled again.
-rx_window      ``snd_rx_check``     PH and PD in use never exceed 16 and 128.   ``a_ph_in_use``, ``a_pd_in_use``,
-                                    The released-TLP window and its payload     ``a_push_not_full``,
-                                    halves match the buffer occupancy.          ``a_write_in_free_space``
+rx_window      ``snd_rx_check``     PH and PD in use never exceed the           ``a_ph_in_use``, ``a_pd_in_use``,
+                                    advertised credits. The released-TLP        ``a_push_not_full``,
+                                    window and its payload halves match the     ``a_write_in_free_space``
+                                    buffer occupancy.
 rx_credits     ``snd_rx_check``     Allocated minus received plus held credits  ``a_ph_balance``, ``a_pd_balance``,
                                     equals the advertised value for PH, PD and  ``a_npd_balance``
                                     NPD whenever the link has been up for a
                                     cycle. Includes the checker's immediate
                                     forms.
+rx_reach       ``snd_rx_check``     Cover: every header credit is taken, a TLP  none
+                                    is refused for lack of credits or space,
+                                    and a stored write of several beats is
+                                    freed.
 cont_gate      ``snd_containment``  Gate and inactive in the cycle after a      ``a_gate_after_trigger``,
                                     trigger, contained with ``link_disable``    ``a_gate_is_state``,
                                     after a containing event, flush as one      ``a_flush_pulse``,
@@ -143,23 +156,93 @@ cont_bound     ``snd_containment``  From its ports only: gated and inactive in  
 3.1 Scheduler
 -------------
 
-The ordering harness follows one non-posted request and one completion,
-each picked by a free input as it is queued. For the followed entry it
-records the number of posted TLPs queued before it, where a posted TLP
-counts as queued at its last beat unless a flush or an inactive port met it,
-and as done when its first beat is taken on TX or a flush discards it. The
-stamp of a completion is taken in the first cycle it is presented, as
-section 5 of the interface specification requires. The harness counts the
-requests and completions ahead of the followed one, so the check applies to
-the right TLP on TX, and compares its header.
+The scheduler takes the sizes of its queues as parameters. The harness
+sets them as given in the following table. Completions are not queued in
+the scheduler, so they have no size.
+
+=================  =======  ================  ============================
+Parameter          Shipped  ``sched_credit``  ``sched_order``, ``sched_chk``
+                                              and ``sched_reach``
+=================  =======  ================  ============================
+``P_DEPTH``        16       16                2
+``P_DATA_LINES``   64       64                4
+``NP_DEPTH``       16       16                2
+=================  =======  ================  ============================
+
+The parameters change only queue depths, pointer widths and the number of
+data lines. The stamps, sticky fence bits and credit checks do not depend
+on them. The ordering induction of ``sched_order`` also closed at the
+shipped sizes in one run outside ``make formal`` (144 s), which is too long
+for CI.
+
+The ordering harness follows one posted TLP, one non-posted request and one
+completion, each picked by a free input as it is queued. A posted TLP is
+owed from its last beat, unless a flush or an inactive port met it, until
+its first beat is taken on TX, a flush discards it or the link goes down.
+For each followed TLP the harness records how many owed posted TLPs were
+queued before it and counts them down as posted first beats leave. A
+followed request, or a completion without the RO exception, must leave with
+that count at zero, and a followed posted TLP must be the next posted TLP
+to leave once the count is zero. The count of a completion is taken in the
+first cycle it is presented, as section 5 of the interface specification
+requires. The harness also counts the TLPs of the same class ahead of the
+followed one, so the check applies to the right TLP on TX, and compares its
+header. RO_EN, IDO_EN and every attribute bit are free, so both modes are
+proved in every combination, and IDO never opens an exception downstream.
+The counts never exceed the queue sizes, so the property stays exact over
+runs in which the 8-bit sequence numbers wrap.
 
 The credit harness counts consumed credits per type at each TX first beat,
 restarting at the cycle ``link_up`` rises and counting a TLP taken in that
 cycle, and checks the modulo rule of section 3.2 of the interface
 specification.
 
-``sched_order`` and ``sched_credit`` remove the checker's immediate forms,
-which ``sched_chk`` proves on its own.
+All three proofs run by k-induction. The harness holds the strengthening
+invariants and reaches the scheduler by hierarchical reference. They state
+the following:
+
+- The harness's link, framing and drop state equal the scheduler's, and a
+  TX first beat that waits is a request exactly when ``out_np_q`` is set.
+- Every queued descriptor is a posted TLP and every NP entry a request, and
+  the header kept at a posted TLP's first beat is the one the harness kept.
+- The owed count equals the descriptors not marked for discard plus a
+  posted first beat waiting on TX. The request and completion counts equal
+  the NP queue plus a waiting request, and a waiting completion. With the
+  port inactive no descriptor is live and the NP queue is empty.
+- The enqueue count leads the grant count by the descriptors queued.
+- A followed TLP sits in the queue slot or the TX register that its count
+  points to, with its header.
+- For the followed request and for a completion waiting at the input, a
+  stamp without its sticky bit leads the grant count by no more than the
+  descriptors queued and by no less than those marked for discard. The
+  posted TLPs still counted ahead equal that lead, less the descriptors
+  marked for discard, plus a posted first beat waiting on TX. With the
+  sticky bit set, at most the posted first beat on TX is ahead.
+- While the link has been up, the scheduler's consumed counters equal the
+  harness's plus the TLP whose first beat waits on TX, and that TLP fits
+  the limits of the previous cycle.
+
+Induction starts from any state that meets these invariants, so credit
+counters near the wrap of the 8-bit header and 12-bit data counters, and
+stamps near the wrap of the 8-bit sequence numbers, are included.
+
+``sched_order`` and ``sched_credit`` remove the checker's formal cells.
+``sched_chk`` keeps them and proves the checker's immediate forms with both
+sets of invariants and with invariants that tie the checker's shadow queues
+to the harness's counts.
+
+``sched_reach`` is a cover run of depth 8 that shows the reduced-size
+environment is not vacuous. Both queues are full by step 3, the data lines
+by step 5, the queue has drained again by step 4, a followed request and a
+followed completion leave after waiting behind a posted TLP by step 6, an
+RO completion passes a posted TLP at step 3, and a followed posted TLP
+leaves behind another by step 5.
+
+Each proof was also run once against deliberate faults in a scratch copy:
+completions always eligible, RO without RO_EN, IDO accepted as an
+exception, requests always eligible, the PD check left out, and the
+checker's header queue read from the wrong end. Each fault made its proof
+fail.
 
 3.2 Completion tracker
 ----------------------
@@ -195,6 +278,12 @@ these states with margin.
 3.3 Receive checker
 -------------------
 
+The receive checker takes the size of its posted buffer as parameters
+(``POST_HDRS`` and ``POST_HALVES``, 16 and 128 shipped), and the harness
+sets 4 headers and 32 payload halves. The buffer then holds two TLPs of the
+largest MPS, so both the header and the payload limit are reached. The
+advertised PH and PD follow the parameters.
+
 The receive proofs split one inductive argument in two. ``rx_window``
 asserts the window invariants: occupancy within the advertised credits, the
 released-TLP window and the shown count, the decoded class register, the
@@ -202,10 +291,16 @@ framing of the two-stage pipeline, and the space that was checked at a TLP's
 first beat. Payload halves are tracked as running totals. Each descriptor
 keeps the total pushed up to its end, so a push or a free changes one entry
 and the occupancy never has to be summed, which keeps the solver fast.
-``rx_credits`` takes the window invariants as assumptions and proves the
-credit balances by 1-induction with ``bitwuzla``. Facts of the header
-decoder that both use are proved in the same runs on a second decoder driven
-by a free header.
+``rx_window`` proves them by 2-induction. ``rx_credits`` takes the window
+invariants as assumptions and proves the credit balances by 1-induction.
+Facts of the header decoder that both use are proved in the same runs on a
+second decoder driven by a free header. At 8 headers and 64 halves the
+window induction did not finish within 400 s.
+
+``rx_reach`` is a cover run of depth 9. Every header credit is taken by
+step 6, and the buffer holds four TLPs at the same step. A TLP is refused
+for lack of credits or space at step 7, and a stored write of four or more
+halves has been freed, with the buffer empty again, at step 8.
 
 3.4 Containment
 ---------------
@@ -282,7 +377,7 @@ scheduler      Flush is high exactly in the cycle ``active`` falls, the port
                TLPs and hold a presented beat. While the link is up the
                partner's limits never fall, never stand more than half the
                counter range above the credits received, and the infinite
-               flags hold.
+               flags hold. RO_EN, IDO_EN, the tick and the timeout are free.
 tracker        Completion beats are framed, and ``rxc.busy`` is high on every
                beat and while a completion is open. A memory read carries 1
                to 512 bytes (the checker's own assumption). Tick, timeout
@@ -313,42 +408,45 @@ staging slots  The AR arbiter grants only a request. Memory returns a beat
 5.1 Latest run
 --------------
 
-The results of ``make formal`` are given in the following table. The times
-were measured on a shared 8-thread host under load from other builds, so
-they vary from run to run.
+The results of ``make formal`` are given in the following table. The depth
+is the induction length for ``prove`` with ``smtbmc``, the bound for
+``bmc`` and the search depth for ``cover``. The times were measured on a
+shared 8-thread host under load from other builds (load average above 30),
+so they vary from run to run.
 
-=============  ================  ===========  =========  ========
-Proof          Engine            Result       Depth      Time (s)
-=============  ================  ===========  =========  ========
-cont_bound     abc pdr           pass         unbounded  3
-cont_gate      abc pdr           pass         unbounded  2
-dma_reach      smtbmc bitwuzla   pass         16         13
-dma_shipped    smtbmc bitwuzla   pass         unbounded  13
-dma_slots      smtbmc bitwuzla   pass         unbounded  4
-host_reach     smtbmc bitwuzla   pass         12         6
-host_reads     smtbmc bitwuzla   pass         unbounded  5
-host_shipped   smtbmc bitwuzla   pass         unbounded  56
-rx_credits     smtbmc bitwuzla   pass         unbounded  32
-rx_window      smtbmc bitwuzla   pass         14         136
-sched_chk      smtbmc bitwuzla   pass         8          19
-sched_credit   smtbmc bitwuzla   timeout      12         330
-sched_order    smtbmc bitwuzla   pass         10         66
-tracker_reach  smtbmc bitwuzla   pass         16         12
-tracker_tags   smtbmc bitwuzla   pass         unbounded  40
-=============  ================  ===========  =========  ========
+=============  =====  ================  ======  ======  ========
+Proof          Mode   Engine            Depth   Result  Time (s)
+=============  =====  ================  ======  ======  ========
+cont_bound     prove  abc pdr           none    pass    3
+cont_gate      prove  abc pdr           none    pass    2
+dma_reach      cover  smtbmc bitwuzla   16      pass    13
+dma_shipped    prove  smtbmc bitwuzla   2       pass    13
+dma_slots      prove  smtbmc bitwuzla   2       pass    4
+host_reach     cover  smtbmc bitwuzla   12      pass    6
+host_reads     prove  smtbmc bitwuzla   2       pass    5
+host_shipped   prove  smtbmc bitwuzla   2       pass    56
+rx_credits     prove  smtbmc bitwuzla   1       pass    19
+rx_reach       cover  smtbmc bitwuzla   9       pass    13
+rx_window      prove  smtbmc bitwuzla   2       pass    25
+sched_chk      prove  smtbmc bitwuzla   2       pass    52
+sched_credit   prove  smtbmc bitwuzla   3       pass    20
+sched_order    prove  smtbmc bitwuzla   3       pass    12
+sched_reach    cover  smtbmc bitwuzla   8       pass    16
+tracker_reach  cover  smtbmc bitwuzla   16      pass    12
+tracker_tags   prove  smtbmc bitwuzla   2       pass    40
+=============  =====  ================  ======  ======  ========
 
-The latest run, made while a synthesis ran on the same host, ends with 6
-passed and 1 failed: ``sched_credit`` reached the 330 s limit at depth 12
-and counts as failed. An earlier run of the same RTL on a quieter host
-passed it in 272 s. A bounded proof of depth D covers every behaviour of the
-first D cycles after reset.
+The latest run ends with 9 passed and 0 failed in 267 s, of which the
+scheduler and receive proofs take 157 s. Every scheduler and receive proof
+is unbounded, and the two cover runs reach every cover point. A bounded
+proof of depth D covers every behaviour of the first D cycles after reset.
 
 The rows of ``cont_bound``, ``cont_gate``, ``dma_*``, ``host_*`` and
 ``tracker_*`` come from a later run of those ten proofs alone
-(``FORMAL_ONLY``), which passed all ten in 154 s on a host loaded by other
-jobs. Of these, the ``*_reach`` rows are cover runs (mode cover, depth as
-given) and the others are proofs in mode prove. The cover runs write no
-trace files (``vcd off``), which keeps them short.
+(``FORMAL_ONLY``), which passed all ten in 154 s on the same loaded host.
+Every one of them is unbounded, and the three cover runs reach every cover
+point. The cover runs write no trace files (``vcd off``), which keeps them
+short.
 
 5.2 Counterexamples
 -------------------
@@ -393,19 +491,20 @@ F-2    sched_chk      A completion with RO set is taken while RO_EN is      6
 
 The proofs leave out the following:
 
-- ``sched_order``, ``sched_credit`` and ``rx_window`` are bounded. At their
-  depths the downstream queues and the 16 posted RX headers are never
-  filled, so full-queue cases are covered only by simulation.
-  ``rx_credits`` is unbounded but rests on the window invariants, which are
-  proved only to the depth of ``rx_window``.
 - ``tracker_tags`` is unbounded but proved at 4 tag values only. The logic
   it covers is made of per-value bit vectors, pointers and counters whose
   widths follow the size parameters, which is why the reduced size is taken
   as representative. The same harness also passed at 8 values with 4 in
   flight, in a run made once outside ``make formal``. At 32 values its
   induction did not end within 330 s, so at the shipped size the same rules
-  are checked by the concurrent forms in simulation. The host and DMA proofs also run at the shipped sizes,
-  while their cover runs use the reduced sizes only.
+  are checked by the concurrent forms in simulation. The host and DMA
+  proofs also run at the shipped sizes, while their cover runs use the
+  reduced sizes only.
+- The scheduler and receive proofs are unbounded, but all except
+  ``sched_credit`` run at reduced sizes. That the shipped sizes behave the
+  same rests on the size parameters changing only depths and widths
+  (sections 3.1 and 3.3), on the one ordering run at the shipped sizes, and
+  on simulation.
 - Liveness is not proved: that every allocated tag is eventually released
   is checked by ``a_alloc_ends`` in simulation, and that a contained port
   is answered within 128 cycles by ``a_contained_answered`` (section 3.4).
@@ -414,7 +513,7 @@ The proofs leave out the following:
   ring contents, the host bridge's owed-beat count and ring line status, the
   DMA completion headers and staged data, and the receive checker's payload
   data are outside every property.
-- The containment proof leaves out the first-error header log and the
+- The containment proofs leave out the first-error header log and the
   error interrupt.
 - Only one port of each per-port unit is instantiated. The ports share no
   state in these units.
