@@ -417,14 +417,14 @@ so they vary from run to run.
 =============  =====  ================  ======  ======  ========
 Proof          Mode   Engine            Depth   Result  Time (s)
 =============  =====  ================  ======  ======  ========
-cont_bound     prove  abc pdr           none    pass    3
-cont_gate      prove  abc pdr           none    pass    2
-dma_reach      cover  smtbmc bitwuzla   16      pass    13
-dma_shipped    prove  smtbmc bitwuzla   2       pass    13
-dma_slots      prove  smtbmc bitwuzla   2       pass    4
-host_reach     cover  smtbmc bitwuzla   12      pass    6
-host_reads     prove  smtbmc bitwuzla   2       pass    5
-host_shipped   prove  smtbmc bitwuzla   2       pass    56
+cont_bound     prove  abc pdr           none    pass    1
+cont_gate      prove  abc pdr           none    pass    1
+dma_reach      cover  smtbmc bitwuzla   16      pass    7
+dma_shipped    prove  smtbmc bitwuzla   2       pass    6
+dma_slots      prove  smtbmc bitwuzla   2       pass    2
+host_reach     cover  smtbmc bitwuzla   12      pass    4
+host_reads     prove  smtbmc bitwuzla   2       pass    3
+host_shipped   prove  smtbmc bitwuzla   2       pass    27
 rx_credits     prove  smtbmc bitwuzla   1       pass    19
 rx_reach       cover  smtbmc bitwuzla   9       pass    13
 rx_window      prove  smtbmc bitwuzla   2       pass    25
@@ -432,8 +432,8 @@ sched_chk      prove  smtbmc bitwuzla   2       pass    52
 sched_credit   prove  smtbmc bitwuzla   3       pass    20
 sched_order    prove  smtbmc bitwuzla   3       pass    12
 sched_reach    cover  smtbmc bitwuzla   8       pass    16
-tracker_reach  cover  smtbmc bitwuzla   16      pass    12
-tracker_tags   prove  smtbmc bitwuzla   2       pass    40
+tracker_reach  cover  smtbmc bitwuzla   16      pass    6
+tracker_tags   prove  smtbmc bitwuzla   2       pass    21
 =============  =====  ================  ======  ======  ========
 
 The latest run ends with 9 passed and 0 failed in 267 s, of which the
@@ -442,10 +442,9 @@ is unbounded, and the two cover runs reach every cover point. A bounded
 proof of depth D covers every behaviour of the first D cycles after reset.
 
 The rows of ``cont_bound``, ``cont_gate``, ``dma_*``, ``host_*`` and
-``tracker_*`` come from a later run of those ten proofs alone
-(``FORMAL_ONLY``), which passed all ten in 154 s on the same loaded host.
-Every one of them is unbounded, and the three cover runs reach every cover
-point. The cover runs write no trace files (``vcd off``), which keeps them
+``tracker_*`` come from a later run of all 17 proofs, which passed all 17
+in 231 s on the same loaded host, 78 s of it in those ten. Every one of them
+is unbounded, and the three cover runs reach every cover point. The cover runs write no trace files (``vcd off``), which keeps them
 short.
 
 5.2 Counterexamples
