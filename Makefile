@@ -83,6 +83,21 @@ synth:
 	@$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py $(dir $(SYN_NET))mem.json | grep -E "^- "
 
 # -----------------------------------------------------------------------------
+# Gate-level runs on the synthesized netlist, outside CI
+# -----------------------------------------------------------------------------
+.PHONY: gates
+
+GATE_NET   ?= $(SYN_NET)
+GATE_BUILD := $(abspath $(BUILD)/gates)
+
+gates: $(GATE_NET)
+	$(PYTHON) dv/gate/run_gates.py --netlist $(GATE_NET) --build $(GATE_BUILD) --macros "$(SYN_MACROS)"
+
+# A missing netlist is built, never skipped
+$(SYN_NET):
+	$(MAKE) synth
+
+# -----------------------------------------------------------------------------
 # Mutation run, one-line faults from dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
 .PHONY: mutants
