@@ -88,9 +88,9 @@ def main_path(netlist, sources, build, seed):
     runner = get_runner("icarus")
     started = time.monotonic()
     runner.build(
-        sources=[netlist, *sources],
+        sources=[netlist, *sources, GATE_DIR / "snd_gate_sram_watch.sv", GATE_DIR / "snd_gate_sram_monitor.sv"],
         hdl_toplevel=TOPLEVEL,
-        build_args=ICARUS_FLAGS[1:],
+        build_args=[*ICARUS_FLAGS[1:], "-s", "snd_gate_sram_monitor"],
         build_dir=build / "main",
         timescale=("1ns", "1ps"),
         always=True,
@@ -123,6 +123,13 @@ def main_path(netlist, sources, build, seed):
     bad = [child for child in cases[0] if child.tag in ("failure", "error", "skipped")]
     if bad:
         print(f"main path: {bad[0].tag}: {bad[0].get('message', '')}")
+        return False
+    monitor = [line for line in (build / "main.log").read_text(errors="replace").splitlines()
+               if line.startswith("SRAM ")]
+    print("\n".join(monitor))
+    summary = [line for line in monitor if "RAMs watched" in line]
+    if len(summary) != 1:
+        print("main path: no SRAM monitor summary")
         return False
     simulated = {item.get("name"): item.get("value") for item in cases[0].iter("property")}.get("sim_time_duration")
     cycles = int(float(simulated) * 1000) // CLOCK_PS if simulated else 0
