@@ -18,138 +18,138 @@ module snd_gate_sram_monitor;
   logic [RAMS*COLS-1:0] collide;
 
   snd_gate_sram_watch u_port0_ring0 (
-      .wr_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_addr),
-      .collide (collide[0*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_addr),
+      .collide(collide[0*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port0_ring1 (
-      .wr_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_addr),
-      .collide (collide[1*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_addr),
+      .collide(collide[1*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port0_ring2 (
-      .wr_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_addr),
-      .collide (collide[2*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_addr),
+      .collide(collide[2*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port0_ring3 (
-      .wr_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_addr),
-      .collide (collide[3*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_addr),
+      .collide(collide[3*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port0_pq (
-      .wr_en   (snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.wr_en),
-      .wr_mask (snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.wr_mask),
-      .wr_addr (snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.wr_addr),
-      .rd_en   (snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.rd_en),
-      .rd_addr (snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.rd_addr),
-      .collide (collide[4*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.wr_en),
+      .wr_mask(snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.wr_mask),
+      .wr_addr(snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.wr_addr),
+      .rd_en  (snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.rd_en),
+      .rd_addr(snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.rd_addr),
+      .collide(collide[4*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port0_post_even (
-      .wr_en   (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.wr_en),
-      .wr_mask (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.wr_mask),
-      .wr_addr (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.wr_addr),
-      .rd_en   (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.rd_en),
-      .rd_addr (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.rd_addr),
-      .collide (collide[5*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.wr_en),
+      .wr_mask(snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.wr_mask),
+      .wr_addr(snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.wr_addr),
+      .rd_en  (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.rd_en),
+      .rd_addr(snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.rd_addr),
+      .collide(collide[5*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port0_post_odd (
-      .wr_en   (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.wr_en),
-      .wr_mask (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.wr_mask),
-      .wr_addr (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.wr_addr),
-      .rd_en   (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.rd_en),
-      .rd_addr (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.rd_addr),
-      .collide (collide[6*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.wr_en),
+      .wr_mask(snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.wr_mask),
+      .wr_addr(snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.wr_addr),
+      .rd_en  (snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.rd_en),
+      .rd_addr(snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.rd_addr),
+      .collide(collide[6*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port1_ring0 (
-      .wr_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_addr),
-      .collide (collide[7*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .rd_addr),
+      .collide(collide[7*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port1_ring1 (
-      .wr_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_addr),
-      .collide (collide[8*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .rd_addr),
+      .collide(collide[8*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port1_ring2 (
-      .wr_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_addr),
-      .collide (collide[9*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .rd_addr),
+      .collide(collide[9*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port1_ring3 (
-      .wr_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_en),
-      .wr_mask (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_mask),
-      .wr_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_addr),
-      .rd_en   (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_en),
-      .rd_addr (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_addr),
-      .collide (collide[10*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_en),
+      .wr_mask(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_mask),
+      .wr_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .wr_addr),
+      .rd_en  (snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_en),
+      .rd_addr(snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .rd_addr),
+      .collide(collide[10*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port1_pq (
-      .wr_en   (snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.wr_en),
-      .wr_mask (snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.wr_mask),
-      .wr_addr (snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.wr_addr),
-      .rd_en   (snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.rd_en),
-      .rd_addr (snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.rd_addr),
-      .collide (collide[11*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.wr_en),
+      .wr_mask(snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.wr_mask),
+      .wr_addr(snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.wr_addr),
+      .rd_en  (snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.rd_en),
+      .rd_addr(snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.rd_addr),
+      .collide(collide[11*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port1_post_even (
-      .wr_en   (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.wr_en),
-      .wr_mask (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.wr_mask),
-      .wr_addr (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.wr_addr),
-      .rd_en   (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.rd_en),
-      .rd_addr (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.rd_addr),
-      .collide (collide[12*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.wr_en),
+      .wr_mask(snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.wr_mask),
+      .wr_addr(snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.wr_addr),
+      .rd_en  (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.rd_en),
+      .rd_addr(snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.rd_addr),
+      .collide(collide[12*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_port1_post_odd (
-      .wr_en   (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.wr_en),
-      .wr_mask (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.wr_mask),
-      .wr_addr (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.wr_addr),
-      .rd_en   (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.rd_en),
-      .rd_addr (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.rd_addr),
-      .collide (collide[13*COLS+:COLS])
+      .wr_en  (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.wr_en),
+      .wr_mask(snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.wr_mask),
+      .wr_addr(snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.wr_addr),
+      .rd_en  (snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.rd_en),
+      .rd_addr(snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.rd_addr),
+      .collide(collide[13*COLS+:COLS])
   );
 
   snd_gate_sram_watch u_dma_staging (
-      .wr_en   (snd_rc_top.u_us_dma.u_rd.u_staging.wr_en),
-      .wr_mask (snd_rc_top.u_us_dma.u_rd.u_staging.wr_mask),
-      .wr_addr (snd_rc_top.u_us_dma.u_rd.u_staging.wr_addr),
-      .rd_en   (snd_rc_top.u_us_dma.u_rd.u_staging.rd_en),
-      .rd_addr (snd_rc_top.u_us_dma.u_rd.u_staging.rd_addr),
-      .collide (collide[14*COLS+:COLS])
+      .wr_en  (snd_rc_top.u_us_dma.u_rd.u_staging.wr_en),
+      .wr_mask(snd_rc_top.u_us_dma.u_rd.u_staging.wr_mask),
+      .wr_addr(snd_rc_top.u_us_dma.u_rd.u_staging.wr_addr),
+      .rd_en  (snd_rc_top.u_us_dma.u_rd.u_staging.rd_en),
+      .rd_addr(snd_rc_top.u_us_dma.u_rd.u_staging.rd_addr),
+      .collide(collide[14*COLS+:COLS])
   );
 
   string name[RAMS];
@@ -196,7 +196,8 @@ module snd_gate_sram_monitor;
         for (int col = 0; col < COLS; col++) hit[i*COLS+col] = collide[i*COLS+col] !== 1'b0;
         if (|hit[i*COLS+:COLS]) begin
           collisions[i]++;
-          if (collisions[i] <= 5) $display("SRAM collision at %0t: %s, columns %b", $time, name[i], hit[i*COLS+:COLS]);
+          if (collisions[i] <= 5)
+            $display("SRAM collision at %0t: %s, columns %b", $time, name[i], hit[i*COLS+:COLS]);
         end
       end
     end
@@ -207,46 +208,86 @@ module snd_gate_sram_monitor;
   // ---------------------------------------------------------------------------
   always @(posedge snd_rc_top.clk) begin
     #1;
-    if (hit[0*COLS+0]) snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[1*COLS+0]) snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[2*COLS+0]) snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[3*COLS+0]) snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[4*COLS+0]) snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[4*COLS+1]) snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[4*COLS+2]) snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[4*COLS+3]) snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[5*COLS+0]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[5*COLS+1]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[5*COLS+2]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[5*COLS+3]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[6*COLS+0]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[6*COLS+1]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[6*COLS+2]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[6*COLS+3]) snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[7*COLS+0]) snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[8*COLS+0]) snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[9*COLS+0]) snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[10*COLS+0]) snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[11*COLS+0]) snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[11*COLS+1]) snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[11*COLS+2]) snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[11*COLS+3]) snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[12*COLS+0]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[12*COLS+1]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[12*COLS+2]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[12*COLS+3]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[13*COLS+0]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[13*COLS+1]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[13*COLS+2]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[13*COLS+3]) snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
-    if (hit[14*COLS+0]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[0].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[14*COLS+1]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[1].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[14*COLS+2]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[2].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[14*COLS+3]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[3].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[14*COLS+4]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[4].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[14*COLS+5]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[5].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[14*COLS+6]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[6].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
-    if (hit[14*COLS+7]) snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[7].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[0*COLS+0])
+      snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[0].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[1*COLS+0])
+      snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[1].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[2*COLS+0])
+      snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[2].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[3*COLS+0])
+      snd_rc_top.\g_port[0].u_cpl_tracker .u_ring.\g_col[3].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[4*COLS+0])
+      snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[4*COLS+1])
+      snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[4*COLS+2])
+      snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[4*COLS+3])
+      snd_rc_top.\g_port[0].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[5*COLS+0])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[5*COLS+1])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[5*COLS+2])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[5*COLS+3])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[6*COLS+0])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[6*COLS+1])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[6*COLS+2])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[6*COLS+3])
+      snd_rc_top.\g_port[0].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[7*COLS+0])
+      snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[0].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[8*COLS+0])
+      snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[1].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[9*COLS+0])
+      snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[2].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[10*COLS+0])
+      snd_rc_top.\g_port[1].u_cpl_tracker .u_ring.\g_col[3].u_ram .\g_macro.g_col[0].g_d256.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[11*COLS+0])
+      snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[11*COLS+1])
+      snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[11*COLS+2])
+      snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[11*COLS+3])
+      snd_rc_top.\g_port[1].u_ds_sched .u_pq.u_data_ram.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[12*COLS+0])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[12*COLS+1])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[12*COLS+2])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[12*COLS+3])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_even_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[13*COLS+0])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[0].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[13*COLS+1])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[1].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[13*COLS+2])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[2].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[13*COLS+3])
+      snd_rc_top.\g_port[1].u_rx_check .u_post_buf.u_odd_bank.\g_macro.g_col[3].g_d64.u_sram .i_SRAM_2P_behavioral.dr_b_r = 'x;
+    if (hit[14*COLS+0])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[0].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[14*COLS+1])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[1].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[14*COLS+2])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[2].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[14*COLS+3])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[3].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[14*COLS+4])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[4].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[14*COLS+5])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[5].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[14*COLS+6])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[6].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
+    if (hit[14*COLS+7])
+      snd_rc_top.u_us_dma.u_rd.u_staging.\g_macro.g_col[7].g_d512.u_sram .i_SRAM_2P_behavioral_bm_bist.dr_b_r = 'x;
   end
 
   final begin

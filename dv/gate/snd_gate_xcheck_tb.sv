@@ -8,10 +8,10 @@
 module snd_gate_xcheck_tb;
   import snd_pkg::*;
 
-  localparam real CLOCK_NS      = 12.5;
-  localparam int  RESET_CYCLES  = 8;
-  localparam int  AFTER_CYCLES  = 16;
-  localparam int  CONTROL_COUNT = 22;
+  localparam real CLOCK_NS = 12.5;
+  localparam int RESET_CYCLES = 8;
+  localparam int AFTER_CYCLES = 16;
+  localparam int CONTROL_COUNT = 22;
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -314,20 +314,20 @@ module snd_gate_xcheck_tb;
   // Control outputs come first, then the credit outputs of both ports.
   localparam int WATCHED = CONTROL_COUNT + 20;
 
-  logic [WATCHED-1:0] unknown;
-  string              watched_name[WATCHED];
-  string              reset_value [WATCHED];
+  logic  [WATCHED-1:0] unknown;
+  string               watched_name[WATCHED];
+  string               reset_value [WATCHED];
 
-  assign unknown[ 0] = $isunknown(s_axi_awready);
-  assign unknown[ 1] = $isunknown(s_axi_wready);
-  assign unknown[ 2] = $isunknown(s_axi_bvalid);
-  assign unknown[ 3] = $isunknown(s_axi_arready);
-  assign unknown[ 4] = $isunknown(s_axi_rvalid);
-  assign unknown[ 5] = $isunknown(m_axi_awvalid);
-  assign unknown[ 6] = $isunknown(m_axi_wvalid);
-  assign unknown[ 7] = $isunknown(m_axi_bready);
-  assign unknown[ 8] = $isunknown(m_axi_arvalid);
-  assign unknown[ 9] = $isunknown(m_axi_rready);
+  assign unknown[0]  = $isunknown(s_axi_awready);
+  assign unknown[1]  = $isunknown(s_axi_wready);
+  assign unknown[2]  = $isunknown(s_axi_bvalid);
+  assign unknown[3]  = $isunknown(s_axi_arready);
+  assign unknown[4]  = $isunknown(s_axi_rvalid);
+  assign unknown[5]  = $isunknown(m_axi_awvalid);
+  assign unknown[6]  = $isunknown(m_axi_wvalid);
+  assign unknown[7]  = $isunknown(m_axi_bready);
+  assign unknown[8]  = $isunknown(m_axi_arvalid);
+  assign unknown[9]  = $isunknown(m_axi_rready);
   assign unknown[10] = $isunknown(apb_pready);
   assign unknown[11] = $isunknown(apb_pslverr);
   assign unknown[12] = $isunknown(msi_valid);
@@ -362,16 +362,16 @@ module snd_gate_xcheck_tb;
   assign unknown[41] = $isunknown(pcie1_fc_npd_alloc);
 
   initial begin
-    watched_name[ 0] = "s_axi_awready";
-    watched_name[ 1] = "s_axi_wready";
-    watched_name[ 2] = "s_axi_bvalid";
-    watched_name[ 3] = "s_axi_arready";
-    watched_name[ 4] = "s_axi_rvalid";
-    watched_name[ 5] = "m_axi_awvalid";
-    watched_name[ 6] = "m_axi_wvalid";
-    watched_name[ 7] = "m_axi_bready";
-    watched_name[ 8] = "m_axi_arvalid";
-    watched_name[ 9] = "m_axi_rready";
+    watched_name[0]  = "s_axi_awready";
+    watched_name[1]  = "s_axi_wready";
+    watched_name[2]  = "s_axi_bvalid";
+    watched_name[3]  = "s_axi_arready";
+    watched_name[4]  = "s_axi_rvalid";
+    watched_name[5]  = "m_axi_awvalid";
+    watched_name[6]  = "m_axi_wvalid";
+    watched_name[7]  = "m_axi_bready";
+    watched_name[8]  = "m_axi_arvalid";
+    watched_name[9]  = "m_axi_rready";
     watched_name[10] = "apb_pready";
     watched_name[11] = "apb_pslverr";
     watched_name[12] = "msi_valid";
@@ -409,48 +409,48 @@ module snd_gate_xcheck_tb;
   // Printed values at the end of reset
   function automatic string value_text(input int index);
     case (index)
-       0: return $sformatf("%0b", s_axi_awready);
-       1: return $sformatf("%0b", s_axi_wready);
-       2: return $sformatf("%0b", s_axi_bvalid);
-       3: return $sformatf("%0b", s_axi_arready);
-       4: return $sformatf("%0b", s_axi_rvalid);
-       5: return $sformatf("%0b", m_axi_awvalid);
-       6: return $sformatf("%0b", m_axi_wvalid);
-       7: return $sformatf("%0b", m_axi_bready);
-       8: return $sformatf("%0b", m_axi_arvalid);
-       9: return $sformatf("%0b", m_axi_rready);
-      10: return $sformatf("%0b", apb_pready);
-      11: return $sformatf("%0b", apb_pslverr);
-      12: return $sformatf("%0b", msi_valid);
-      13: return $sformatf("%0b", irq_err);
-      14: return $sformatf("%0b", pcie0_intx);
-      15: return $sformatf("%0b", pcie1_intx);
-      16: return $sformatf("%0b", pcie0_tx_valid);
-      17: return $sformatf("%0b", pcie0_rx_ready);
-      18: return $sformatf("%0b", pcie0_link_disable);
-      19: return $sformatf("%0b", pcie1_tx_valid);
-      20: return $sformatf("%0b", pcie1_rx_ready);
-      21: return $sformatf("%0b", pcie1_link_disable);
-      22: return $sformatf("%0b", pcie0_fc_ph_adv);
-      23: return $sformatf("%0b", pcie0_fc_pd_adv);
-      24: return $sformatf("%0b", pcie0_fc_nph_adv);
-      25: return $sformatf("%0b", pcie0_fc_npd_adv);
-      26: return $sformatf("%0b", pcie0_fc_cplh_adv);
-      27: return $sformatf("%0b", pcie0_fc_cpld_adv);
-      28: return $sformatf("%0b", pcie0_fc_ph_alloc);
-      29: return $sformatf("%0b", pcie0_fc_pd_alloc);
-      30: return $sformatf("%0b", pcie0_fc_nph_alloc);
-      31: return $sformatf("%0b", pcie0_fc_npd_alloc);
-      32: return $sformatf("%0b", pcie1_fc_ph_adv);
-      33: return $sformatf("%0b", pcie1_fc_pd_adv);
-      34: return $sformatf("%0b", pcie1_fc_nph_adv);
-      35: return $sformatf("%0b", pcie1_fc_npd_adv);
-      36: return $sformatf("%0b", pcie1_fc_cplh_adv);
-      37: return $sformatf("%0b", pcie1_fc_cpld_adv);
-      38: return $sformatf("%0b", pcie1_fc_ph_alloc);
-      39: return $sformatf("%0b", pcie1_fc_pd_alloc);
-      40: return $sformatf("%0b", pcie1_fc_nph_alloc);
-      41: return $sformatf("%0b", pcie1_fc_npd_alloc);
+      0:       return $sformatf("%0b", s_axi_awready);
+      1:       return $sformatf("%0b", s_axi_wready);
+      2:       return $sformatf("%0b", s_axi_bvalid);
+      3:       return $sformatf("%0b", s_axi_arready);
+      4:       return $sformatf("%0b", s_axi_rvalid);
+      5:       return $sformatf("%0b", m_axi_awvalid);
+      6:       return $sformatf("%0b", m_axi_wvalid);
+      7:       return $sformatf("%0b", m_axi_bready);
+      8:       return $sformatf("%0b", m_axi_arvalid);
+      9:       return $sformatf("%0b", m_axi_rready);
+      10:      return $sformatf("%0b", apb_pready);
+      11:      return $sformatf("%0b", apb_pslverr);
+      12:      return $sformatf("%0b", msi_valid);
+      13:      return $sformatf("%0b", irq_err);
+      14:      return $sformatf("%0b", pcie0_intx);
+      15:      return $sformatf("%0b", pcie1_intx);
+      16:      return $sformatf("%0b", pcie0_tx_valid);
+      17:      return $sformatf("%0b", pcie0_rx_ready);
+      18:      return $sformatf("%0b", pcie0_link_disable);
+      19:      return $sformatf("%0b", pcie1_tx_valid);
+      20:      return $sformatf("%0b", pcie1_rx_ready);
+      21:      return $sformatf("%0b", pcie1_link_disable);
+      22:      return $sformatf("%0b", pcie0_fc_ph_adv);
+      23:      return $sformatf("%0b", pcie0_fc_pd_adv);
+      24:      return $sformatf("%0b", pcie0_fc_nph_adv);
+      25:      return $sformatf("%0b", pcie0_fc_npd_adv);
+      26:      return $sformatf("%0b", pcie0_fc_cplh_adv);
+      27:      return $sformatf("%0b", pcie0_fc_cpld_adv);
+      28:      return $sformatf("%0b", pcie0_fc_ph_alloc);
+      29:      return $sformatf("%0b", pcie0_fc_pd_alloc);
+      30:      return $sformatf("%0b", pcie0_fc_nph_alloc);
+      31:      return $sformatf("%0b", pcie0_fc_npd_alloc);
+      32:      return $sformatf("%0b", pcie1_fc_ph_adv);
+      33:      return $sformatf("%0b", pcie1_fc_pd_adv);
+      34:      return $sformatf("%0b", pcie1_fc_nph_adv);
+      35:      return $sformatf("%0b", pcie1_fc_npd_adv);
+      36:      return $sformatf("%0b", pcie1_fc_cplh_adv);
+      37:      return $sformatf("%0b", pcie1_fc_cpld_adv);
+      38:      return $sformatf("%0b", pcie1_fc_ph_alloc);
+      39:      return $sformatf("%0b", pcie1_fc_pd_alloc);
+      40:      return $sformatf("%0b", pcie1_fc_nph_alloc);
+      41:      return $sformatf("%0b", pcie1_fc_npd_alloc);
       default: return "";
     endcase
   endfunction
@@ -463,7 +463,7 @@ module snd_gate_xcheck_tb;
   int first_unknown[WATCHED];
 
   // One sample point, every watched output
-  task automatic sample(input string phase, input int cycle);
+  task automatic sample (input string phase, input int cycle);
     samples++;
     for (int i = 0; i < WATCHED; i++) begin
       if (unknown[i] !== 1'b0) begin
@@ -575,7 +575,7 @@ module snd_gate_xcheck_tb;
     repeat (RESET_CYCLES) @(posedge clk);
     @(negedge clk);
     for (int i = 0; i < WATCHED; i++) reset_value[i] = value_text(i);
-    sample("end of reset", 0);
+    sample ("end of reset", 0);
     check_reset_values();
 
     // First cycles after reset, sampled between edges
@@ -583,7 +583,7 @@ module snd_gate_xcheck_tb;
     rst_n = 1'b1;
     for (int cycle = 1; cycle <= AFTER_CYCLES; cycle++) begin
       @(negedge clk);
-      sample("after reset", cycle);
+      sample ("after reset", cycle);
       @(posedge clk);
     end
 

@@ -90,7 +90,7 @@ async def directed(env):
             result = await env.host.read(address, len(data), arid=port)
             env.checker.equal(bytes(result.data), data, f"host read after write at {address:#x}")
 
-    # Host read of device memory, split into two completions at the RCB
+    # Host read of device memory from inside a 64-byte block
     for port in range(2):
         data = random_bytes(env, DEVICE_BYTES)
         env.fill_bar(port, env.pcie_address(port, 0, 0x2020), data)

@@ -1,0 +1,126 @@
+=====================================
+Sanderling-RC Gate-Level Simulation
+=====================================
+
+1. Netlist and Models
+=====================
+
+The gate-level runs take the netlist that ``make synth`` writes after the
+Yosys step of the OpenROAD flow (``1_2_yosys.v``). It is hierarchical, and
+every RAM above 4,096 bits is a set of two-port SRAM macros placed by the RAM
+wrapper ``snd_ram_2p`` under ``SND_SRAM_MACROS``. Both runs use Icarus
+Verilog and read the models from the PDK under ``$PDK_ROOT``. No PDK file is
+kept in the repository.
+
+The models used are listed in the following table.
+
+==================  ===================================================  ==========================================
+Part                Model                                                Notes
+==================  ===================================================  ==========================================
+Standard cells      ``sg13g2_stdcell.v`` and ``sg13g2_udp.v``            compiled with ``-gno-specify``, zero delay
+SRAM macros         the PDK's ``RM_IHPSG13_2P_64x32_c2``,                compiled with ``FUNCTIONAL`` defined, which
+                    ``RM_IHPSG13_2P_256x32_c2_bm_bist`` and              selects the behavioral core without its
+                    ``RM_IHPSG13_2P_512x32_c2_bm_bist`` models           timing checks
+Macro collisions    ``dv/gate/snd_gate_sram_monitor.sv``                 see below
+==================  ===================================================  ==========================================
+
+The PDK macro model returns the old word when port A writes the line that
+port B reads in the same cycle. The macro does not promise that result, so
+the monitor watches the write and read ports of every ``snd_ram_2p`` with
+macros and, after such an edge, sets the read word of each written column to
+X. The test then fails wherever the design uses that word. The monitor
+prints each wrapper's count of these cycles. It reaches the wrappers by
+their instance paths in the netlist, so a change of hierarchy stops the
+compile instead of passing silently.
+
+The simulation is functional only. Timing is covered by static timing
+analysis, and no SDF is annotated.
+
+2. Reset from X
+===============
+
+The testbench ``snd_gate_xcheck_tb`` starts the netlist with every flop and
+macro output at X and initializes nothing. It holds ``rst_n`` low for 8
+cycles with every input at an idle value: no valid, every ready input high,
+both links down (``dl_up`` low) and all credit limits zero. It samples every
+watched output between clock edges in the last cycle of reset and in each of
+the 16 cycles after ``rst_n`` rises, and fails on any bit that is X or Z. At
+the end of reset it also checks the reset values of section 11 (Reset and
+Link Down) of the Sanderling-RC Interface Specification: every valid and
+ready output low, ``apb_pready`` low and both ``link_disable`` outputs
+high.
+
+The watched outputs are listed in the following table.
+
+=========  ===========================================================================
+Group      Outputs
+=========  ===========================================================================
+Control    ``s_axi_awready``, ``s_axi_wready``, ``s_axi_bvalid``, ``s_axi_arready``,
+           ``s_axi_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+           ``m_axi_arvalid``, ``m_axi_rready``, ``apb_pready``, ``apb_pslverr``,
+           ``msi_valid``, ``irq_err``, ``pcie0_intx``, ``pcie1_intx``, and per port
+           ``tx_valid``, ``rx_ready`` and ``link_disable``
+Credit     per port ``fc_ph_adv``, ``fc_pd_adv``, ``fc_nph_adv``, ``fc_npd_adv``,
+           ``fc_cplh_adv``, ``fc_cpld_adv``, ``fc_ph_alloc``, ``fc_pd_alloc``,
+           ``fc_nph_alloc`` and ``fc_npd_alloc``
+=========  ===========================================================================
+
+The testbench prints one line per output with its value at the end of reset
+and whether it stayed known, then the number of outputs, sample points and
+failures.
+
+3. Main-Path Test
+=================
+
+The cocotb test ``gate_main_path`` in ``dv/gate/test_gate.py`` runs on the
+netlist with the top-level testbench agents, scoreboard and reference model
+of the RTL tests. After reset and register programming it runs the
+following traffic on both ports:
+
+* host writes to both windows of each port, each read back,
+* host reads of device memory that start inside a 64-byte block,
+* device writes of 4 to 20 DW, then an MSI, then a device read of 24 DW,
+* three rounds of host reads and writes in flight together with device
+  writes, device reads and MSIs, with backpressure on the host R and B
+  channels, the memory W channel, TX and the MSI port, gaps in the RX
+  stream, and memory write responses up to 40 cycles late.
+
+The scoreboard checks every TLP, AXI transfer, MSI and memory byte against
+the reference model, and the test checks the read data and the MSI count.
+
+Two adaptations are needed because the netlist starts from X. The flops are
+clocked in reset for 3 cycles before the agents start, because the link
+model reads ``link_disable`` from the first clock edge on. The memory agent
+reads the W data bytes of clear strobes as zero, because a partial beat can
+carry X in its unused lanes, which AXI leaves undefined. An X in a strobed
+byte still fails the test.
+
+4. Running
+==========
+
+``make gates`` runs ``dv/gate/run_gates.py`` on the netlist of ``make
+synth`` and runs ``make synth`` first when that netlist is missing. A
+netlist built elsewhere is given with ``GATE_NET``. Results go to
+``build/gates/``. The target fails when the netlist, a PDK model, the
+compile, the reset check, the cocotb result or the monitor summary is
+missing, and when either check fails. It runs outside CI.
+
+The results of the run on the 272,168-cell netlist are given in the
+following table. Times are wall-clock seconds on the shared build machine,
+one core per run, and the run needs about 3 GB of memory.
+
+===============  =======  ===  ====================================================
+Run              Compile  Run  Result
+===============  =======  ===  ====================================================
+Reset from X     47       46   pass, 42 outputs known at 17 sample points
+Main path        49       159  pass, 1,147 cycles, 7,337 checks, seed 1
+===============  =======  ===  ====================================================
+
+Loading the netlist takes about 45 seconds of each run, and the main-path
+test simulates about 10 cycles per second. In the main-path run, three
+cycles wrote and read one line of an RX posted buffer together (port 0 odd
+bank, port 1 even and odd banks), and the test passed with those read words
+X.
+
+The runs cover the synthesized netlist only. The routed netlist, delays,
+other seeds and reset with traffic running are not simulated at gate level.
