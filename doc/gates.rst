@@ -112,15 +112,15 @@ one core per run, and the run needs about 3 GB of memory.
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     47       46   pass, 42 outputs known at 17 sample points
-Main path        49       159  pass, 1,147 cycles, 7,337 checks, seed 1
+Reset from X     42       35   pass, 42 outputs known at 17 sample points
+Main path        38       123  pass, 1,147 cycles, 7,337 checks, seed 1
 ===============  =======  ===  ====================================================
 
-Loading the netlist takes about 45 seconds of each run, and the main-path
-test simulates about 10 cycles per second. In the main-path run, three
-cycles wrote and read one line of an RX posted buffer together (port 0 odd
-bank, port 1 even and odd banks), and the test passed with those read words
-X.
+Loading the netlist takes 30 to 45 seconds of each run, and the main-path
+test simulates about 10 cycles per second. The whole target took 4
+minutes. In the main-path run, three cycles wrote and read one line of an
+RX posted buffer together (port 0 odd bank, port 1 even and odd banks), and
+the test passed with those read words X.
 
 The runs cover the synthesized netlist only. The routed netlist, delays,
 other seeds and reset with traffic running are not simulated at gate level.
