@@ -41,8 +41,9 @@ async def pre_reset(dut):
 class StrobedData:
     """Memory W data with the bytes of clear strobes read as zero.
 
-    The SRAM models hold X until written, so the unused lanes of a partial W
-    beat can be X, which AXI leaves undefined. A strobed byte is passed on as
+    A RAM word never written, or read while written, is X in the netlist run,
+    so the unused lanes of a partial W beat can be X, which AXI leaves
+    undefined. A strobed byte is passed on as
     it is, so an X there still fails the test.
     """
 
