@@ -1,3 +1,4 @@
+rtl/lib/snd_ram_2p_chk.sv
 -f rtl/host/host_chk.f
 -f rtl/sched/sched_chk.f
 -f rtl/tracker/tracker_chk.f

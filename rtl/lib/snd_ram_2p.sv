@@ -146,6 +146,16 @@ module snd_ram_2p #(
     always_ff @(posedge clk) begin
       if (rd_en) begin
         rd_data <= mem[rd_addr];
+`ifndef SND_SRAM_MACROS
+        // The macros leave a same-address read undefined, so the model does too
+        if (wr_en && (wr_addr == rd_addr)) begin
+          for (int col = 0; col < COLS; col++) begin
+            if (wr_mask[col]) begin
+              rd_data[col*32+:32] <= 'x;
+            end
+          end
+        end
+`endif
       end
     end
 
