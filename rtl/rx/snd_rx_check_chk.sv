@@ -27,6 +27,8 @@ module snd_rx_check_chk
     input logic                  buf_wr_en,
     input logic [PRX_HALF_W-1:0] buf_wr_half,
     input logic [PRX_HALF_W-1:0] next_base,
+    input logic                  post_rd,
+    input logic [PRX_HALF_W-1:0] post_half,
     input logic [ PH_USED_W-1:0] ph_used,
     input logic [ PD_USED_W-1:0] pd_used,
 
@@ -137,6 +139,10 @@ module snd_rx_check_chk
   a_write_in_free_space :
   assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> PD_USED_W'(write_offset) < pd_free);
 
+  // Only the upper half of a read may be the half being written
+  a_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) post_rd && buf_wr_en |-> post_half != buf_wr_half);
+
   // ===========================================================================
   // Credits
   // ===========================================================================
@@ -193,6 +199,8 @@ bind snd_rx_check snd_rx_check_chk u_rx_check_chk (
     .buf_wr_en  (buf_wr_en),
     .buf_wr_half(buf_wr_half),
     .next_base  (next_base),
+    .post_rd    (post.rd_en),
+    .post_half  (post.rd_half),
     .ph_used    (ph_used),
     .pd_used    (pd_used),
     .np_valid   (np.valid),

@@ -49,6 +49,8 @@ module snd_rx_post_buf
   logic                  odd_wr;
   logic [    BANK_W-1:0] even_rd_addr;
   logic [    BANK_W-1:0] odd_rd_addr;
+  logic                  even_rd_en;
+  logic                  odd_rd_en;
   logic [TLP_DATA_W-1:0] even_rd_data;
   logic [TLP_DATA_W-1:0] odd_rd_data;
   logic                  rd_odd_q;
@@ -106,6 +108,13 @@ module snd_rx_post_buf
   assign even_rd_addr = post.rd_half[PRX_HALF_W-1:1] + BANK_W'(post.rd_half[0]);
   assign odd_rd_addr  = post.rd_half[PRX_HALF_W-1:1];
 
+  // A read always takes two halves, so the upper one can lie past the end of
+  // the TLP and be the half that RX writes in the same cycle. Its data is
+  // never used, and that bank's read is skipped because the SRAM leaves a
+  // read of the row being written undefined.
+  assign even_rd_en   = post.rd_en && !(even_wr && (wr_half[PRX_HALF_W-1:1] == even_rd_addr));
+  assign odd_rd_en    = post.rd_en && !(odd_wr && (wr_half[PRX_HALF_W-1:1] == odd_rd_addr));
+
   snd_ram_2p #(
       .DEPTH(BANK_DEPTH),
       .WIDTH(TLP_DATA_W)
@@ -115,7 +124,7 @@ module snd_rx_post_buf
       .wr_addr(wr_half[PRX_HALF_W-1:1]),
       .wr_mask(wr_mask),
       .wr_data(wr_data),
-      .rd_en  (post.rd_en),
+      .rd_en  (even_rd_en),
       .rd_addr(even_rd_addr),
       .rd_data(even_rd_data)
   );
@@ -129,7 +138,7 @@ module snd_rx_post_buf
       .wr_addr(wr_half[PRX_HALF_W-1:1]),
       .wr_mask(wr_mask),
       .wr_data(wr_data),
-      .rd_en  (post.rd_en),
+      .rd_en  (odd_rd_en),
       .rd_addr(odd_rd_addr),
       .rd_data(odd_rd_data)
   );
