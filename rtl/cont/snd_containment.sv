@@ -226,25 +226,22 @@ module snd_containment
       end
     end
 
+    // LOG_HDR is readable before the first error, so the header is reset too.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         status_q    <= '0;
         log_valid_q <= 1'b0;
         log_code_q  <= ERR_MALFORMED;
+        log_hdr_q   <= '0;
       end else begin
         status_q <= (status_q & ~csr.err_clear[p]) | port_events[p];
         if (log_take && (!log_valid_q || csr.log_clear[p])) begin
           log_valid_q <= 1'b1;
           log_code_q  <= log_code_d;
+          log_hdr_q   <= log_hdr_d;
         end else if (csr.log_clear[p]) begin
           log_valid_q <= 1'b0;
         end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (log_take && (!log_valid_q || csr.log_clear[p])) begin
-        log_hdr_q <= log_hdr_d;
       end
     end
 
