@@ -133,6 +133,7 @@ module snd_containment_fv
     logic        flush_q;
     logic        dl_up_q;
     logic        enter_ok_q;
+    logic        enter_now_q;
     err_vec_t    events_q;
     err_vec_t    kept_q;
     logic        seen_low;
@@ -193,6 +194,7 @@ module snd_containment_fv
         flush_q        <= 1'b0;
         dl_up_q        <= 1'b0;
         enter_ok_q     <= 1'b0;
+        enter_now_q    <= 1'b0;
         events_q       <= '0;
         kept_q         <= '0;
       end else begin
@@ -204,6 +206,7 @@ module snd_containment_fv
         flush_q        <= flush;
         dl_up_q        <= dl_up[p];
         enter_ok_q     <= (state == PST_DOWN) && !link_disable[p] && dl_up[p];
+        enter_now_q    <= (state == PST_DOWN) && !link_disable[p] && dl_up[p] && !triggered;
         events_q       <= events;
         kept_q         <= csr.err_status[p] & ~err_clear[p];
       end
@@ -228,6 +231,7 @@ module snd_containment_fv
         end
         assert ((state != PST_NORMAL) || (state_q == PST_NORMAL) || enter_ok_q);
         assert ((state != PST_NORMAL) || (!link_disable[p] && link_up));
+        assert (!enter_now_q || ((state == PST_NORMAL) && link_up));
         assert (!link_up || dl_up_q);
         assert (!csr.release_pending[p] || (state == PST_CONTAINED));
         assert ((state_q != PST_CONTAINED) || (state == PST_CONTAINED) || !link_disable[p]);

@@ -130,6 +130,14 @@ module snd_containment_chk
         |=> state[p] != PST_NORMAL
     );
 
+    // dl_up already high when link_disable falls counts as a rise
+    a_up_when_allowed :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      state[p] == PST_DOWN && !link_disable[p] && dl_up[p] && !trigger[p]
+        |=> state[p] == PST_NORMAL && link_up[p]
+    );
+
     a_normal_link :
     assert property (
       @(posedge clk) disable iff (!rst_n)
