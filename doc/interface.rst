@@ -29,36 +29,36 @@ IDs. Only the signals in the following table exist. Lock, cache, protection,
 QoS and user signals are not present, and every request is treated as
 non-secure, normal and unlocked.
 
-=======================  =====  =======  =====================================
-Signal                   Dir    Width    Description
-=======================  =====  =======  =====================================
-clk                      in     1        core clock, 80 MHz
-rst_n                    in     1        synchronous reset, active low
-s_axi_aw{valid,ready}    in/out 1        write address handshake
-s_axi_awid               in     6        write ID
-s_axi_awaddr             in     40       write address
-s_axi_awlen              in     8        beats minus one
-s_axi_awsize             in     3        bytes per beat, log2, at most 3
-s_axi_awburst            in     2        burst type, only INCR is served
-s_axi_w{valid,ready}     in/out 1        write data handshake
-s_axi_wdata              in     64       write data
-s_axi_wstrb              in     8        byte strobes
-s_axi_wlast              in     1        last beat
-s_axi_b{valid,ready}     out/in 1        write response handshake
-s_axi_bid                out    6        response ID
-s_axi_bresp              out    2        OKAY, SLVERR or DECERR
-s_axi_ar{valid,ready}    in/out 1        read address handshake
-s_axi_arid               in     6        read ID
-s_axi_araddr             in     40       read address
-s_axi_arlen              in     8        beats minus one
-s_axi_arsize             in     3        bytes per beat, log2, at most 3
-s_axi_arburst            in     2        burst type, only INCR is served
-s_axi_r{valid,ready}     out/in 1        read data handshake
-s_axi_rid                out    6        read ID
-s_axi_rdata              out    64       read data
-s_axi_rresp              out    2        OKAY, SLVERR or DECERR
-s_axi_rlast              out    1        last beat
-=======================  =====  =======  =====================================
+========================  ======  =======  =====================================
+Signal                    Dir     Width    Description
+========================  ======  =======  =====================================
+clk                       in      1        core clock, 80 MHz
+rst_n                     in      1        synchronous reset, active low
+s_axi_aw{valid,ready}     in/out  1        write address handshake
+s_axi_awid                in      6        write ID
+s_axi_awaddr              in      40       write address
+s_axi_awlen               in      8        beats minus one
+s_axi_awsize              in      3        bytes per beat, log2, at most 3
+s_axi_awburst             in      2        burst type, only INCR is served
+s_axi_w{valid,ready}      in/out  1        write data handshake
+s_axi_wdata               in      64       write data
+s_axi_wstrb               in      8        byte strobes
+s_axi_wlast               in      1        last beat
+s_axi_b{valid,ready}      out/in  1        write response handshake
+s_axi_bid                 out     6        response ID
+s_axi_bresp               out     2        OKAY, SLVERR or DECERR
+s_axi_ar{valid,ready}     in/out  1        read address handshake
+s_axi_arid                in      6        read ID
+s_axi_araddr              in      40       read address
+s_axi_arlen               in      8        beats minus one
+s_axi_arsize              in      3        bytes per beat, log2, at most 3
+s_axi_arburst             in      2        burst type, only INCR is served
+s_axi_r{valid,ready}      out/in  1        read data handshake
+s_axi_rid                 out     6        read ID
+s_axi_rdata               out     64       read data
+s_axi_rresp               out     2        OKAY, SLVERR or DECERR
+s_axi_rlast               out     1        last beat
+========================  ======  =======  =====================================
 
 2.2 Memory port
 ---------------
@@ -66,35 +66,35 @@ s_axi_rlast              out    1        last beat
 The memory port is an AXI4 master with 256-bit data, 40-bit addresses and
 5-bit IDs. Every burst is INCR with 32-byte beats (AxSIZE 5).
 
-=======================  =====  =======  =====================================
-Signal                   Dir    Width    Description
-=======================  =====  =======  =====================================
-m_axi_aw{valid,ready}    out/in 1        write address handshake
-m_axi_awid               out    5        PCIe port number (0 or 1)
-m_axi_awaddr             out    40       address, 32-byte aligned
-m_axi_awlen              out    8        beats minus one, at most 8
-m_axi_awsize             out    3        always 5
-m_axi_awburst            out    2        always INCR
-m_axi_w{valid,ready}     out/in 1        write data handshake
-m_axi_wdata              out    256      write data at the address lanes
-m_axi_wstrb              out    32       byte strobes
-m_axi_wlast              out    1        last beat
-m_axi_b{valid,ready}     in/out 1        write response handshake
-m_axi_bid                in     5        response ID
-m_axi_bresp              in     2        anything but OKAY is an error
-m_axi_ar{valid,ready}    out/in 1        read address handshake
-m_axi_arid               out    5        staging slot, 0 to 15 for port 0,
-                                         16 to 31 for port 1
-m_axi_araddr             out    40       address, 32-byte aligned
-m_axi_arlen              out    8        beats minus one, at most 15
-m_axi_arsize             out    3        always 5
-m_axi_arburst            out    2        always INCR
-m_axi_r{valid,ready}     in/out 1        read data handshake
-m_axi_rid                in     5        slot
-m_axi_rdata              in     256      read data
-m_axi_rresp              in     2        anything but OKAY is an error
-m_axi_rlast              in     1        last beat
-=======================  =====  =======  =====================================
+========================  ======  =======  =====================================
+Signal                    Dir     Width    Description
+========================  ======  =======  =====================================
+m_axi_aw{valid,ready}     out/in  1        write address handshake
+m_axi_awid                out     5        PCIe port number (0 or 1)
+m_axi_awaddr              out     40       address, 32-byte aligned
+m_axi_awlen               out     8        beats minus one, at most 8
+m_axi_awsize              out     3        always 5
+m_axi_awburst             out     2        always INCR
+m_axi_w{valid,ready}      out/in  1        write data handshake
+m_axi_wdata               out     256      write data at the address lanes
+m_axi_wstrb               out     32       byte strobes
+m_axi_wlast               out     1        last beat
+m_axi_b{valid,ready}      in/out  1        write response handshake
+m_axi_bid                 in      5        response ID
+m_axi_bresp               in      2        anything but OKAY is an error
+m_axi_ar{valid,ready}     out/in  1        read address handshake
+m_axi_arid                out     5        staging slot, 0 to 15 for port 0,
+                                           16 to 31 for port 1
+m_axi_araddr              out     40       address, 32-byte aligned
+m_axi_arlen               out     8        beats minus one, at most 15
+m_axi_arsize              out     3        always 5
+m_axi_arburst             out     2        always INCR
+m_axi_r{valid,ready}      in/out  1        read data handshake
+m_axi_rid                 in      5        slot
+m_axi_rdata               in      256      read data
+m_axi_rresp               in      2        anything but OKAY is an error
+m_axi_rlast               in      1        last beat
+========================  ======  =======  =====================================
 
 2.3 Register port and interrupts
 --------------------------------
@@ -102,28 +102,28 @@ m_axi_rlast              in     1        last beat
 The register port is APB4 with a 12-bit byte address and 32-bit data. The
 interrupt outputs are listed with it.
 
-=======================  =====  =======  =====================================
-Signal                   Dir    Width    Description
-=======================  =====  =======  =====================================
-apb_psel                 in     1        select
-apb_penable              in     1        access phase
-apb_pwrite               in     1        write
-apb_paddr                in     12       byte address
-apb_pwdata               in     32       write data
-apb_pstrb                in     4        byte strobes
-apb_pprot                in     3        ignored
-apb_prdata               out    32       read data
-apb_pready               out    1        high in every access phase, low in
-                                         reset
-apb_pslverr              out    1        unmapped address
-msi_{valid,ready}        out/in 1        interrupt message handshake
-msi_port                 out    1        PCIe port of the MSI write
-msi_rid                  out    16       requester ID of the MSI write
-msi_offset               out    32       write address minus doorbell base
-msi_data                 out    32       the written DW
-irq_err                  out    1        any unmasked error status bit
-pcie0_intx, pcie1_intx   out    4        INTA to INTD levels of each port
-=======================  =====  =======  =====================================
+========================  ======  =======  =====================================
+Signal                    Dir     Width    Description
+========================  ======  =======  =====================================
+apb_psel                  in      1        select
+apb_penable               in      1        access phase
+apb_pwrite                in      1        write
+apb_paddr                 in      12       byte address
+apb_pwdata                in      32       write data
+apb_pstrb                 in      4        byte strobes
+apb_pprot                 in      3        ignored
+apb_prdata                out     32       read data
+apb_pready                out     1        high in every access phase, low in
+                                           reset
+apb_pslverr               out     1        unmapped address
+msi_{valid,ready}         out/in  1        interrupt message handshake
+msi_port                  out     1        PCIe port of the MSI write
+msi_rid                   out     16       requester ID of the MSI write
+msi_offset                out     32       write address minus doorbell base
+msi_data                  out     32       the written DW
+irq_err                   out     1        any unmasked error status bit
+pcie0_intx, pcie1_intx    out     4        INTA to INTD levels of each port
+========================  ======  =======  =====================================
 
 2.4 PCIe ports
 --------------
@@ -131,31 +131,31 @@ pcie0_intx, pcie1_intx   out    4        INTA to INTD levels of each port
 Each PCIe port N (0 or 1) has the signals in the following table, prefixed
 ``pcieN_``.
 
-=======================  =====  =======  =====================================
-Signal                   Dir    Width    Description
-=======================  =====  =======  =====================================
-tx_{valid,ready}         out/in 1        transmit handshake
-tx_sop, tx_eop           out    1        first and last beat of a TLP
-tx_hdr                   out    128      header, valid with tx_sop
-tx_data                  out    128      payload
-tx_keep                  out    4        valid payload DWs
-rx_{valid,ready}         in/out 1        receive handshake
-rx_sop, rx_eop           in     1        first and last beat of a TLP
-rx_hdr                   in     128      header, valid with rx_sop
-rx_data                  in     128      payload
-rx_keep                  in     4        valid payload DWs
-fc_inf                   in     6        partner credit type is infinite
-fc_ph_limit              in     8        partner posted header limit
-fc_pd_limit              in     12       partner posted data limit
-fc_nph_limit             in     8        partner non-posted header limit
-fc_npd_limit             in     12       partner non-posted data limit
-fc_cplh_limit            in     8        partner completion header limit
-fc_cpld_limit            in     12       partner completion data limit
-fc_{ph,..,cpld}_adv      out    8 or 12  our advertised credits, constant
-fc_{ph,pd,nph,npd}_alloc out    8 or 12  our credits allocated, cumulative
-dl_up                    in     1        data link layer is up
-link_disable             out    1        request to hold the link down
-=======================  =====  =======  =====================================
+========================  ======  =======  =====================================
+Signal                    Dir     Width    Description
+========================  ======  =======  =====================================
+tx_{valid,ready}          out/in  1        transmit handshake
+tx_sop, tx_eop            out     1        first and last beat of a TLP
+tx_hdr                    out     128      header, valid with tx_sop
+tx_data                   out     128      payload
+tx_keep                   out     4        valid payload DWs
+rx_{valid,ready}          in/out  1        receive handshake
+rx_sop, rx_eop            in      1        first and last beat of a TLP
+rx_hdr                    in      128      header, valid with rx_sop
+rx_data                   in      128      payload
+rx_keep                   in      4        valid payload DWs
+fc_inf                    in      6        partner credit type is infinite
+fc_ph_limit               in      8        partner posted header limit
+fc_pd_limit               in      12       partner posted data limit
+fc_nph_limit              in      8        partner non-posted header limit
+fc_npd_limit              in      12       partner non-posted data limit
+fc_cplh_limit             in      8        partner completion header limit
+fc_cpld_limit             in      12       partner completion data limit
+fc_{ph,..,cpld}_adv       out     8 or 12  our advertised credits, constant
+fc_{ph,pd,nph,npd}_alloc  out     8 or 12  our credits allocated, cumulative
+dl_up                     in      1        data link layer is up
+link_disable              out     1        request to hold the link down
+========================  ======  =======  =====================================
 
 3. TLP Stream
 =============
@@ -317,8 +317,8 @@ ports and of local answers are interleaved beat by beat, but a burst of at
 most two beats keeps the channel from its first beat to RLAST. A port whose
 requests are being answered after containment or link down takes two beats
 per turn, and local answers count in the other side's share. Interleaving is
-legal AXI4 because an ID is never outstanding to two destinations (section
-4.5).
+legal AXI4 because an ID is never outstanding to two destinations (see
+section 4.5).
 
 A beat's response is OKAY when its MRd completed successfully. A completion
 with UR or CA status, a poisoned completion and a completion timeout fail the
@@ -583,12 +583,26 @@ document (Sanderling-RC Protocol Models, section 7).
 * After containment every beat of the port not yet presented on R carries
   the contained response, also for data that was released before.
 
-The quarantine bounds how late a completion may be. A completion that
-arrives more than one timeout period after its request expired, and whose
-byte count and lower address match a newer request that reuses the tag
-value, is taken as that request's data. No check inside the block can tell
-such a completion from a current one, so a completion timeout should be
-treated as a reason to contain the port (trigger ANY_UNCOR, the reset value).
+A very late completion is a limit of the PCIe tag and completion timeout
+rules, which every requester shares. A tag carries no generation, and a
+completer is not bound by the requester's timeout, so once a tag value is
+reused no check can tell a late completion from a current one. The
+quarantine of section 8.2 drops the completion of an expired request that
+arrives within two timeout periods of the request's first TX beat. A
+completion is taken as the data of another request only when all of the
+following hold:
+
+* the port's trigger is FATAL_ONLY or OFF, so the timeout did not contain
+  the port,
+* it arrives more than two timeout periods after its request's first TX
+  beat, while a newer request holds the same tag value,
+* its byte count, lower address and length agree with what the newer
+  request still expects.
+
+Software avoids it by keeping the trigger at ANY_UNCOR (the reset value),
+because containment takes the link down and the device discards its pending
+completions with it, or by programming CTO above the longest completion
+latency of every device on the port.
 
 9. Errors and Containment
 =========================
@@ -659,14 +673,14 @@ port are taken and dropped, and their IDs and slots stay busy until then.
 Each port is in one of four states, shown in its STATUS register. The states
 are given in the following table.
 
-============  =============================================================
-State         Meaning
-============  =============================================================
-DOWN (0)      link not up, or waiting for the conditions to release it
-NORMAL (1)    link up, TLPs flow
-CONTAINED (2) an error of the trigger's classes was detected
-DRAINING (3)  link went down without containment, memory side draining
-============  =============================================================
+=============  ============================================================
+State          Meaning
+=============  ============================================================
+DOWN (0)       link not up, or waiting for the conditions to release it
+NORMAL (1)     link up, TLPs flow
+CONTAINED (2)  an error of the trigger's classes was detected
+DRAINING (3)   link went down without containment, memory side draining
+=============  ============================================================
 
 ``link_disable`` is high after reset, after a containment and after a link
 down. It falls once all of the following hold: ``dl_up`` has been seen low
@@ -674,11 +688,20 @@ since, the port's memory drain has ended, and, for a contained port, software
 has written the port's release bit. A release written while the port is
 contained, before the other conditions hold, is remembered, and a release
 written in any other state is ignored. An error of the trigger's classes on
-a port that is down or draining makes it contained. The port becomes NORMAL when ``dl_up`` rises
-while ``link_disable`` is low, and its credits start again from their initial
-values. ``dl_up`` falling while the port is NORMAL and ``link_disable`` is low
-is a surprise link down. It is a fatal error, and the port is flushed and
-drained even when its trigger is off.
+a port that is down or draining makes it contained.
+
+The port comes up one cycle after ``dl_up`` is high while ``link_disable`` is
+low, whichever of the two changed last. Coming up means the state becomes NORMAL, the credits start again from their initial
+values (section 3.2), RX ``ready`` rises and TX may send. A link model may
+raise ``dl_up`` again while ``link_disable`` is still high, for example a link
+that retrains before software releases the port. That rise neither ends the
+hold-down nor brings the port up, and RX ``ready`` stays low. When
+``link_disable`` then falls with ``dl_up`` already high, the port comes up
+with the same actions as on a rising ``dl_up``, so one release is enough.
+
+``dl_up`` falling while the port is NORMAL and ``link_disable`` is low is a
+surprise link down. It is a fatal error, and the port is flushed and drained
+even when its trigger is off.
 
 9.4 Containment bound
 ---------------------
@@ -753,7 +776,7 @@ Offset  Name             Access  Fields
 0x24    LOG_CTRL         RO/W1C  [0] log valid, write 1 to clear, [7:4]
                                  logged error bit
 0x28    LOG_HDR0..3      RO      logged header DW0 to DW3, at 0x28, 0x2C,
-                                 0x30 and 0x34
+                                 0x30 and 0x34; reset 0
 0x40    WIN0_CTRL        RW      [0] enable
 0x44    WIN0_BASE_LO     RW      [31:12] host base bits 31:12
 0x48    WIN0_BASE_HI     RW      [7:0] host base bits 39:32
@@ -773,17 +796,17 @@ The C header ``sw/snd_rc_regs.h`` gives the same map to software.
 valid and ready output is low, no port accepts a transfer, and PREADY is
 low. Outstanding AXI transactions are abandoned, so the system resets its
 interconnect together with the block. Because the link model keeps its own
-state, ``rst_n`` also acts as a link down of both ports: ``link_disable``
-comes out of reset high and the PCIe ports come up as described in section
+state, ``rst_n`` also acts as a link down of both ports. ``link_disable``
+comes out of reset high, and the PCIe ports come up as described in section
 9.3. The host and register ports accept transfers in the first cycle after
 ``rst_n`` rises, and a host request to a port that is not yet up is answered
 at once with the contained response of that port (SLVERR after reset).
 
-RX ``ready`` is high while the port is up, which is from the cycle after
-``dl_up`` rises with ``link_disable`` low until ``dl_up`` falls or the block
-is reset. A contained port stays up while its link does, so that its TLPs
-are taken and dropped. After a reset RX ``ready`` stays low until the port
-has come up again, and RX beats before the first ``sop`` are dropped.
+RX ``ready`` is high while the port is up, which is from the cycle in which
+it comes up (section 9.3) until ``dl_up`` falls or the block is reset. A
+contained port stays up while its link does, so that its TLPs are taken and
+dropped. After a reset RX ``ready`` stays low until the port has come up
+again, and RX beats before the first ``sop`` are dropped.
 
 A link down of one port resets that port's transaction-layer state. Its
 queued requests are discarded, its outstanding host requests are answered
@@ -817,3 +840,52 @@ cycles after WLAST, over the beats the line rate
 allows
 Clock, slow and fast corners of IHP SG13G2        80 MHz      make synth
 ================================================  ==========  ==============
+
+13. RAMs
+========
+
+Every RAM of the block is a two-port array behind one wrapper, with one write
+port and one read port on ``clk`` and read data in the cycle after the read.
+Arrays of more than 4,096 bits are IHP SG13G2 two-port SRAM macros, and
+smaller ones are flip-flops. The macros leave the read data undefined when the
+read port reads the row that the write port writes in the same cycle, so no
+RAM reads an address in the cycle it writes any column of it. The simulation
+model returns X for such a read, and an assertion bound to every instance
+fails on it. The RAMs and the reason why each never reads the row being
+written are given in the following table (instances under ``snd_rc_top``,
+with ``p`` the port).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 12 8 38
+
+   * - Instance
+     - Words x bits
+     - Kind
+     - Why a row is never read while it is written
+   * - ``g_port[p].u_ds_sched.u_pq.u_data_ram``
+     - 64 x 128
+     - macro
+     - only lines of TLPs already committed to the P queue are read
+   * - ``g_port[p].u_cpl_tracker.u_ring.g_col[c].u_ram``, c = 0 to 3
+     - 256 x 32
+     - macro
+     - a line is read only after its completion is released, at least one
+       cycle after its last beat is written
+   * - ``g_port[p].u_rx_check.u_post_buf.u_even_bank`` and ``u_odd_bank``
+     - 64 x 128
+     - macro
+     - a read takes two halves, and the bank of the upper half is not read
+       when that half lies past the end of the TLP and is being written
+   * - ``u_us_dma.u_rd.u_staging``
+     - 512 x 256
+     - macro
+     - a slot is read only after its RLAST beat is written
+   * - ``u_host_bridge.u_wr.u_stage``
+     - 32 x 128
+     - flops
+     - the lines of a TLP are read only after its descriptor is queued,
+       which follows its last line write
+
+A line is written again only after the reader is done with it in every RAM,
+because each writer waits for free space that the reader returns.
