@@ -10,7 +10,9 @@ in it and were given only the requirements and the architecture. Each
 finding below is a concrete failing case worked through the plan, and the
 architecture was changed for every one. A second reading of the plan and the
 requirements gave findings DR-15 to DR-20, which were settled in the
-specification before the affected units were written.
+specification before the affected units were written. A review of the RTL
+against the SRAM macros, the specification text and power-up state gave
+findings DR-21 to DR-25.
 
 2. Findings
 ===========
@@ -181,3 +183,57 @@ finding, and its state in the latest run of ``make test``.
      - A port being flushed takes two beats per turn, and local answers
        count in the other side's share.
      - ``test_containment.flush_shares_r_with_local_answers``; passes in ``make test``
+   * - DR-21
+     - Short device writes arriving back to back made the posted RX buffer
+       read the half after the end of a TLP in the cycle that RX wrote it.
+       The SG13G2 two-port macros leave such a read undefined, while the
+       RAM model returned the old data, so simulation could not show it.
+     - undefined read on silicon
+     - The RAM model returns X for a read of the row being written, and an
+       assertion bound to every RAM fails on it. The posted buffer skips the
+       bank read of an upper half that is being written, whose data is never
+       used. Section 13 of the specification gives the rule for every RAM.
+     - ``test_review_cases.posted_reads_past_tlp_end``, and
+       ``device_dma.device_memory_writes`` and ``device_dma.msi_after_writes``,
+       which failed on the assertion before the fix; passes in ``make test``
+   * - DR-22
+     - A contained port whose link model raised ``dl_up`` again while
+       ``link_disable`` was still high saw no rise of ``dl_up`` under the
+       wording of section 9.3, so it would stay down until ``dl_up`` fell and
+       need a second release.
+     - hang
+     - The port comes up in the cycle after ``dl_up`` is high with
+       ``link_disable`` low, whichever changed last, with the same actions as
+       on a rising ``dl_up``. The RTL already decided on the level, and the
+       containment checker and proof now require it.
+     - ``test_review_cases.release_with_dl_up_high``, passes in ``make
+       test``, and the proof ``cont_gate``, which passes
+   * - DR-23
+     - A wrapped line of section 11 began with "9.3." and rendered as a
+       numbered list, and the port tables and the port state table had text
+       in the column margin, so they did not render.
+     - documentation
+     - The line is reflowed and the tables are widened. No line of the
+       specification starts with a number and a period outside a heading.
+     - docutils parse of every document, no enumerated list and no table
+       error
+   * - DR-24
+     - Section 8.3 gave the late completion after the quarantine without its
+       condition, so it read as a design defect.
+     - documentation
+     - It is stated as a limit of the PCIe tag and completion timeout rules,
+       with the conditions under which it happens and the settings that
+       avoid it.
+     - ``test_tracker_paths.timeout_tag_reuse_late_completion``,
+       ``test_model_cases.late_cpl_in_quarantine``; passes in ``make test``
+   * - DR-25
+     - LOG_HDR0..3 were not reset, so they read the power-up state of their
+       flops and kept the old header across a reset. With every flop
+       starting at 0 in simulation they read 0 after power-up.
+     - wrong register value
+     - The logged header is reset to 0, and section 10.3 gives the reset
+       value.
+     - ``test_review_cases.status_after_reset``, which failed before the fix
+       with random and all-ones power-up state and after every reset; passes
+       in ``make test``. The top-level suite run with ``SND_RAND_RESET`` at 0,
+       1 and 2 passes 111 of 111 at each value.
