@@ -286,6 +286,9 @@ class RcModel:
         data, strobe = write.beats[0]
         lane = write.address & 4
         enables = (strobe >> lane) & 0xF
+        if enables == 0:
+            write.bresp = OKAY
+            return
         dword = (data >> (8 * lane)) & 0xFFFFFFFF
         write.config = {"address": write.address, "enables": enables, "data": dword}
         write.tlps.append(

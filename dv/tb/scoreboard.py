@@ -14,7 +14,17 @@ from model.tlp_expect import CA, CFGRD0, CFGRD1, CFGWR0, CFGWR1, CPL, CPLD, CRS,
 from .memory import Memory
 from .tlp import MessageTlp, is_cpl, is_mrd, is_mwr
 
+ATTR_RO = 0b010
+ATTR_IDO = 0b100
+
 RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
+
+
+class _Discard:
+    """A memory image that forgets what is written to it."""
+
+    def write(self, address, data):
+        pass
 
 
 class DeviceRead:
@@ -56,12 +66,27 @@ class Scoreboard:
         self.memory_mirror = Memory()
         self.dev_writes = [deque(), deque()]
         self.dev_write_log = [[], []]
+        self.fence_marks = [[], []]
+        self.last_msi = [None, None]
+        self.unissued_reads = [[], []]
+        self.pending_host_writes = [[], []]
         self.seen_mem_writes = [deque(), deque()]
         self.msi_expect = [deque(), deque()]
         self.dev_reads = [[], []]
         self.posted_order = [[], []]
 
         self.abort_allowed = False
+
+        # Ports under a fault: their outcomes are taken from a set of possible ones
+        self.relaxed = [False, False]
+        self.maybe_tx = [[], []]
+        self.maybe_mem = [[], []]
+        self.maybe_msi = [[], []]
+        self.uncertain = [set(), set()]
+        self.device_uncertain = [set(), set()]
+        self.retry_np = [[], []]
+        self.msi_matched = 0
+        self.lenient_answers = 0
 
         # Measurements
         self.ar_latency = []
@@ -109,9 +134,14 @@ class Scoreboard:
             write.b_cycle = None
             write.pending_tlps = len(write.tlps)
             write.crs_retries = 0
+            write.lenient = write.port is not None and self.relaxed[write.port]
             self.host_writes.append(write)
             self.b_expect.setdefault(aw["id"], deque()).append(write)
-            if write.route == ROUTE_PORT:
+            if write.lenient:
+                self._maybe_host_write(write)
+            elif write.route == ROUTE_PORT:
+                if any(tlp.kind == MWR for tlp in write.tlps):
+                    self.pending_host_writes[write.port].append(write)
                 for tlp in write.tlps:
                     if tlp.kind == MWR:
                         self.exp_p[write.port].append((tlp, write))
@@ -129,6 +159,16 @@ class Scoreboard:
             entry["cycle"] > write.wlast_cycle, f"{write}: B at {entry['cycle']} not after WLAST {write.wlast_cycle}"
         )
         expected = write.bresp
+        if write.lenient:
+            allowed = {SLVERR, self.model.contained_write(write.port)}
+            if expected is not None:
+                allowed.add(expected)
+            elif write.route == ROUTE_PORT:
+                allowed.add(OKAY)
+            self.lenient_answers += 1
+            self.checker.expect(entry["resp"] in allowed, f"{write} BRESP {RESP_NAMES[entry['resp']]} on a port "
+                                                          f"under a fault, allowed {sorted(allowed)}")
+            return
         if expected is None:
             self.checker.expect(False, f"{write}: B before its configuration completion")
             return
@@ -148,9 +188,13 @@ class Scoreboard:
         read.final = None
         read.tx_present = None
         read.idle_port = read.route == ROUTE_PORT and self._port_idle(read.port)
+        read.lenient = read.port is not None and self.relaxed[read.port]
         self.host_reads.append(read)
         self.r_expect.setdefault(entry["id"], deque()).append(read)
-        if read.route == ROUTE_PORT:
+        if read.lenient:
+            if read.route == ROUTE_PORT:
+                self.maybe_tx[read.port].extend(read.mrds)
+        elif read.route == ROUTE_PORT:
             for index, tlp in enumerate(read.mrds):
                 self.exp_np_read[read.port].append((tlp, (read, index)))
 
@@ -165,6 +209,19 @@ class Scoreboard:
             return
         read = queue[0]
         index = read.beat_index
+        if read.lenient:
+            self._lenient_beat(read, index, entry)
+        else:
+            self._exact_beat(read, index, entry, queue)
+        read.beat_index += 1
+        if entry["last"] or read.beat_index > read.length:
+            if queue and queue[0] is read:
+                queue.popleft()
+            read.done_cycle = entry["cycle"]
+            if not read.lenient:
+                self._read_latency(read, entry)
+
+    def _exact_beat(self, read, index, entry, queue):
         if read.config is not None and read.route == ROUTE_PORT:
             beats = read.final if read.final is not None else None
             if beats is None:
@@ -190,11 +247,40 @@ class Scoreboard:
                 self.checker.count += 1
         if read.route == ROUTE_PORT and read.config is None:
             self._check_read_fence(read, index, entry)
-        read.beat_index += 1
-        if entry["last"] or read.beat_index > read.length:
-            queue.popleft()
-            read.done_cycle = entry["cycle"]
-            self._read_latency(read, entry)
+
+    def _lenient_beat(self, read, index, entry):
+        """A beat of a read to a port under a fault: the model's answer, SLVERR or the contained response."""
+        self.checker.equal(entry["last"], int(index == read.length), f"{read} beat {index} RLAST")
+        self.lenient_answers += 1
+        resp = entry["resp"]
+        if resp == SLVERR:
+            self.checker.count += 1
+            return
+        if not self.checker.expect(resp == OKAY, f"{read} beat {index}: {RESP_NAMES[resp]} on a port under a fault"):
+            return
+        lane_set, data, model_resp = self.model.expected_beats(read)[index]
+        seen = entry["data"].to_bytes(8, "little")
+        if read.config is not None:
+            self.checker.count += 1
+            return
+        if all(seen[lane] == 0xFF for lane in lane_set) and self.model.port(read.port).resp_ones:
+            self.checker.count += 1
+            return
+        if data is None or model_resp != OKAY:
+            self.checker.expect(False, f"{read} beat {index}: OKAY where the model gives "
+                                       f"{RESP_NAMES[model_resp]} and the port is not answering all-ones")
+            return
+        offset = getattr(read, "offset", None)
+        line = read.address if index == 0 else (read.address & ~((1 << read.size) - 1)) + index * (1 << read.size)
+        line &= ~7
+        for lane in lane_set:
+            if offset is not None and ((line + lane + offset) % (1 << 64)) in self.device_uncertain[read.port]:
+                continue
+            if seen[lane] != data[lane]:
+                self.checker.expect(False, f"{read} beat {index} lane {lane}: data {seen[lane]:#04x} instead of "
+                                           f"{data[lane]:#04x} on a port under a fault")
+                return
+        self.checker.count += 1
 
     def _read_latency(self, read, entry):
         if read.route != ROUTE_PORT or read.last_cpl_cycle is None or not read.idle_port:
@@ -212,14 +298,24 @@ class Scoreboard:
         stamp = read.cpl_stamps.get(mrd)
         if stamp is None:
             return
-        for write in self.dev_write_log[read.port][:stamp]:
-            if write.kind != "mem":
-                continue
+        write = self._fence_write(read.port, stamp)
+        if write is not None:
             self.checker.expect(
                 write.b_cycle is not None and write.b_cycle < entry["present"],
                 f"{read} beat {index} presented at {entry['present']} before BRESP of earlier device write "
                 f"{write} (B at {write.b_cycle})",
             )
+
+    def _fence_write(self, port, stamp, function=None):
+        """The last memory write among the first stamp posted TLPs of a port, or of one requester function.
+
+        BRESPs of one port come in AW order and AWs in arrival order (checked at the memory port), so this
+        write's BRESP is the last of all those before the stamp.
+        """
+        if stamp == 0:
+            return None
+        last, by_function = self.fence_marks[port][stamp - 1]
+        return last if function is None else by_function.get(function)
 
     # -------------------------------------------------------------------------
     # TLPs sent by the block
@@ -228,6 +324,9 @@ class Scoreboard:
         tlp = record.tlp
         kind = kind_of(tlp)
         self.tx_count[port] += 1
+        if self.relaxed[port]:
+            self._match_maybe_tx(port, tlp)
+            return
         if kind == MWR:
             self.seen_p[port].append(record)
             self._match_posted(port)
@@ -240,6 +339,15 @@ class Scoreboard:
         else:
             self.checker.expect(False, f"port {port}: unexpected TLP kind {kind} sent: {tlp!r}")
 
+    def _match_maybe_tx(self, port, tlp):
+        """A TLP sent by a port under a fault must be one that the model allows, each at most once."""
+        for index, expected in enumerate(self.maybe_tx[port]):
+            if not expected.differences(tlp):
+                del self.maybe_tx[port][index]
+                self.checker.count += 1
+                return
+        self.checker.expect(False, f"port {port} under a fault sent a TLP that no request explains: {tlp!r}")
+
     def _match_posted(self, port):
         while self.seen_p[port] and self.exp_p[port]:
             record = self.seen_p[port].popleft()
@@ -250,9 +358,14 @@ class Scoreboard:
 
     def _match_np(self, port, record, queue):
         tlp = record.tlp
-        if not self.checker.expect(bool(queue), f"port {port}: NP TLP not expected: {tlp!r}"):
-            return
-        expected, owner = queue.popleft()
+        for index, (expected, owner) in enumerate(self.retry_np[port]):
+            if not expected.differences(tlp):
+                del self.retry_np[port][index]
+                break
+        else:
+            if not self.checker.expect(bool(queue), f"port {port}: NP TLP not expected: {tlp!r}"):
+                return
+            expected, owner = queue.popleft()
         diffs = expected.differences(tlp)
         self.checker.expect(not diffs, f"port {port} {expected.kind}: {'; '.join(diffs)} ({expected})")
         tag = int(tlp.tag)
@@ -294,10 +407,12 @@ class Scoreboard:
         ro = bool(int(request.tlp.attr) & 2) and self.model.port(port).ro_en
         if ro:
             return
-        for write in self.host_writes:
-            if write.port != port or write.route != ROUTE_PORT or write.b_cycle is None:
+        pending = self.pending_host_writes[port]
+        pending[:] = [write for write in pending if write.pending_tlps > 0]
+        for write in pending:
+            if write.b_cycle is None:
                 continue
-            if write.b_cycle < request.eop_cycle and any(tlp.kind == MWR for tlp in write.tlps):
+            if write.b_cycle < request.eop_cycle:
                 self.checker.expect(
                     write.pending_tlps == 0,
                     f"port {port}: completion of device read at {int(request.tlp.address):#x} sent before "
@@ -310,6 +425,9 @@ class Scoreboard:
     def _on_rx(self, port, item):
         tlp = item.tlp
         if item.dropped:
+            return
+        if self.relaxed[port]:
+            self._maybe_rx(port, item)
             return
         if isinstance(tlp, MessageTlp):
             self.posted_order[port].append(("msg", item))
@@ -325,7 +443,7 @@ class Scoreboard:
             write.item = item
             if write.kind in ("poison", "unsupported"):
                 return
-            self.dev_write_log[port].append(write)
+            self._log_posted(port, write)
             if write.kind == "mem":
                 self.dev_writes[port].append(write)
             elif write.kind == "msi":
@@ -335,9 +453,32 @@ class Scoreboard:
             completions = self.model.device_read_completions(port, tlp, self.memory_mirror)
             request = DeviceRead(port, tlp, completions, item.eop_cycle)
             request.stamp = len(self.dev_write_log[port])
+            request.ido_function = None
+            if self.model.port(port).ido_en and int(tlp.attr) & ATTR_IDO:
+                request.ido_function = int(tlp.requester_id) & 7
             request.abort_allowed = self.abort_allowed
+            request.lines = set()
+            start = int(tlp.address)
+            if completions and completions[0].status == SC and not (int(tlp.length) == 1 and int(tlp.first_be) == 0):
+                request.lines = set(range(start & ~31, start + 4 * int(tlp.length), 32))
+            tlp.board_request = request
             self.dev_reads[port].append(request)
+            self.unissued_reads[port].append(request)
             self.exp_cpl[port].append(request)
+
+    def _log_posted(self, port, write):
+        log = self.dev_write_log[port]
+        write.index = len(log)
+        write.previous_msi = self.last_msi[port]
+        log.append(write)
+        last, by_function = self.fence_marks[port][-1] if self.fence_marks[port] else (None, {})
+        if write.kind == "mem":
+            last = write
+            by_function = dict(by_function)
+            by_function[int(write.tlp.requester_id) & 7] = write
+        elif write.kind == "msi":
+            self.last_msi[port] = write
+        self.fence_marks[port].append((last, by_function))
 
     def _rx_completion(self, port, item):
         tlp = item.tlp
@@ -350,8 +491,10 @@ class Scoreboard:
             read, index = owner
             if not hasattr(read, "cpl_stamps"):
                 read.cpl_stamps = {}
-            ro = bool(int(tlp.attr) & 2) and self.model.port(port).ro_en
-            if not ro and index not in read.cpl_stamps:
+            config = self.model.port(port)
+            ro = bool(int(tlp.attr) & ATTR_RO) and config.ro_en
+            ido = bool(int(tlp.attr) & ATTR_IDO) and config.ido_en
+            if not ro and not ido and index not in read.cpl_stamps:
                 read.cpl_stamps[index] = len(self.dev_write_log[port])
             if read.config is not None:
                 self._config_read_completion(port, read, tlp, status)
@@ -370,7 +513,7 @@ class Scoreboard:
             write = owner
             if status == CRS and write.crs_retries < self.model.port(port).crs_retry:
                 write.crs_retries += 1
-                self.exp_np_write[port].appendleft((entry["expected"], write))
+                self.retry_np[port].append((entry["expected"], write))
             else:
                 write.bresp = self.model.cfg_write_response(UR if status == CRS else status)
             self.tags[port].pop(int(tlp.tag), None)
@@ -379,7 +522,7 @@ class Scoreboard:
         self.tags[port].pop(int(tlp.tag), None)
         if status == CRS and not self.model.crs_visible(read) and read.crs_retries < self.model.port(port).crs_retry:
             read.crs_retries += 1
-            self.exp_np_read[port].appendleft((read.mrds[0], (read, 0)))
+            self.retry_np[port].append((read.mrds[0], (read, 0)))
             return
         dword = int.from_bytes(bytes(tlp.data[:4]), "little") if tlp.data else 0
         if tlp.ep:
@@ -393,11 +536,15 @@ class Scoreboard:
         port = record.awid
         if not self.checker.expect(port in (0, 1), f"memory AWID {port} is not a port number"):
             return
+        if self.relaxed[port]:
+            self._match_maybe_mem(port, record)
+            return
         queue = self.dev_writes[port]
         if not self.checker.expect(bool(queue), f"memory write {record} with no device write expected"):
             return
         write = queue.popleft()
         write.memory = record
+        record.device_write = write
         self.checker.equal(record.address, write.awaddr, f"{write} AWADDR")
         self.checker.equal(record.length, write.awlen, f"{write} AWLEN")
         self.checker.equal(record.size, 5, f"{write} AWSIZE")
@@ -413,47 +560,211 @@ class Scoreboard:
                 if (data & mask) != (exp_data & mask):
                     self.checker.expect(False, f"{write} beat {index} WDATA differs")
 
+    def _match_maybe_mem(self, port, record):
+        """A memory write of a port under a fault: one of its possible writes, in order, with its data."""
+        queue = self.maybe_mem[port]
+        for index, write in enumerate(queue):
+            if write.awaddr != record.address or write.awlen != record.length:
+                continue
+            if len(record.beats) != len(write.strobes):
+                continue
+            # Beats presented after the containment carry no strobe
+            kept = 0
+            while kept < len(record.beats) and record.beats[kept][1] == write.strobes[kept]:
+                kept += 1
+            if any(strobe for _, strobe in record.beats[kept:]):
+                continue
+            if not self._same_data(record, write):
+                continue
+            del queue[:index + 1]
+            for address, byte in record.byte_writes():
+                self.memory_mirror.write(address, bytes([byte]))
+            self.checker.count += 1
+            return
+        empty = all(strobe == 0 for _, strobe in record.beats)
+        self.checker.expect(empty, f"memory write {record} of port {port} under a fault that no device write explains")
+
+    @staticmethod
+    def _same_data(record, write):
+        for (data, strobe), exp_data in zip(record.beats, write.data):
+            mask = 0
+            for lane in range(32):
+                if (strobe >> lane) & 1:
+                    mask |= 0xFF << (8 * lane)
+            if (data & mask) != (exp_data & mask):
+                return False
+        return True
+
     def _on_mem_b(self, record):
-        if record.awid in (0, 1):
-            for write in self.dev_write_log[record.awid]:
-                if write.memory is record:
-                    write.b_cycle = record.b_cycle
-                    break
+        write = getattr(record, "device_write", None)
+        if write is not None:
+            write.b_cycle = record.b_cycle
 
     def _on_mem_read(self, record):
+        """Each memory read belongs to the oldest device read that still needs its first line."""
         port = 0 if record.arid < 16 else 1
+        if self.relaxed[port]:
+            return
         present = getattr(record, "present", record.ar_cycle)
-        for request in self.dev_reads[port]:
-            start = int(request.tlp.address)
-            end = start + 4 * int(request.tlp.length)
-            if start <= record.address + 31 and record.address < end and not getattr(request, "issued", False):
-                request.issued = True
-                for write in self.dev_write_log[port][:request.stamp]:
-                    if write.kind != "mem":
-                        continue
-                    self.checker.expect(
-                        write.b_cycle is not None and write.b_cycle < present,
-                        f"device read at {start:#x} issued at {present} before BRESP of earlier {write}",
-                    )
-                break
+        pending = self.unissued_reads[port]
+        for request in pending:
+            if record.address not in request.lines:
+                continue
+            request.lines -= set(range(record.address, record.address + 32 * (record.length + 1), 32))
+            if not request.lines:
+                pending.remove(request)
+            if getattr(request, "issued", False):
+                return
+            request.issued = True
+            write = self._fence_write(port, request.stamp, request.ido_function)
+            if write is not None:
+                self.checker.expect(
+                    write.b_cycle is not None and write.b_cycle < present,
+                    f"device read at {int(request.tlp.address):#x} issued at {present} before BRESP of earlier "
+                    f"{write} (B at {write.b_cycle})",
+                )
+            return
+        self.checker.expect(False, f"memory read {record} of port {port} that no device read explains")
 
     def _on_msi_present(self, cycle, key):
         port = key[0]
+        if port in (0, 1) and self.relaxed[port]:
+            for index, write in enumerate(self.maybe_msi[port]):
+                if write.msi == key:
+                    del self.maybe_msi[port][:index + 1]
+                    self.msi_matched += 1
+                    self.checker.count += 1
+                    return
+            self.checker.expect(False, f"MSI {key} of port {port} under a fault that no device write explains")
+            return
         queue = self.msi_expect[port] if port in (0, 1) else None
         if not self.checker.expect(bool(queue), f"MSI {key} with no MSI expected"):
             return
         write = queue.popleft()
+        self.msi_matched += 1
         self.checker.equal(key, write.msi, "MSI fields")
         write.present = cycle
-        position = self.dev_write_log[port].index(write)
-        for earlier in self.dev_write_log[port][:position]:
-            if earlier.kind == "mem":
-                self.checker.expect(
-                    earlier.b_cycle is not None and earlier.b_cycle < cycle,
-                    f"MSI {key} presented at {cycle} before BRESP of earlier {earlier} (B at {earlier.b_cycle})",
-                )
-            elif earlier.kind == "msi":
-                self.checker.expect(earlier.present is not None, f"MSI {key} passed an earlier MSI")
+        earlier = self._fence_write(port, write.index)
+        if earlier is not None:
+            self.checker.expect(
+                earlier.b_cycle is not None and earlier.b_cycle < cycle,
+                f"MSI {key} presented at {cycle} before BRESP of earlier {earlier} (B at {earlier.b_cycle})",
+            )
+        if write.previous_msi is not None:
+            self.checker.expect(write.previous_msi.present is not None, f"MSI {key} passed an earlier MSI")
+
+    # -------------------------------------------------------------------------
+    # Ports under a fault
+    # -------------------------------------------------------------------------
+    def _maybe_host_write(self, write):
+        if write.route != ROUTE_PORT:
+            return
+        port = write.port
+        for tlp in write.tlps:
+            self.maybe_tx[port].append(tlp)
+            if tlp.kind == MWR:
+                self._device_bytes_uncertain(port, tlp)
+
+    def _device_bytes_uncertain(self, port, tlp):
+        for index in range(len(tlp.data)):
+            if tlp.data_mask is None or tlp.data_mask[index]:
+                self.device_uncertain[port].add(tlp.address + index)
+
+    def _maybe_rx(self, port, item):
+        tlp = item.tlp
+        if isinstance(tlp, MessageTlp) or is_cpl(tlp):
+            return
+        if is_mwr(tlp):
+            if item.header != bytes(tlp.pack_header()) or getattr(item, "malformed", False):
+                return
+            write = self.model.device_write(port, tlp, _Discard())
+            if write.kind == "mem":
+                self._add_maybe_write(port, write)
+            elif write.kind == "msi":
+                self.maybe_msi[port].append(write)
+        elif is_mrd(tlp):
+            if getattr(item, "malformed", False):
+                return
+            for cpl in self.model.device_read_completions(port, tlp, self.memory_mirror):
+                self._mask_uncertain(port, cpl, tlp)
+                self.maybe_tx[port].append(cpl)
+
+    def _add_maybe_write(self, port, write):
+        self.maybe_mem[port].append(write)
+        for beat, strobe in enumerate(write.strobes):
+            for lane in range(32):
+                if (strobe >> lane) & 1:
+                    self.uncertain[port].add(write.awaddr + 32 * beat + lane)
+
+    def _mask_uncertain(self, port, cpl, tlp):
+        """Completion data is not compared where a write under a fault may or may not have landed."""
+        if cpl.data is None or not self.uncertain[port]:
+            return
+        start = int(tlp.address)
+        if any(start + index in self.uncertain[port] for index in range(4 * int(tlp.length))):
+            cpl.data_mask = [False] * len(cpl.data)
+
+    def relax(self, port):
+        """From now on every outcome of port may also be the one a fault gives."""
+        if self.relaxed[port]:
+            return
+        self.relaxed[port] = True
+        for queue in list(self.b_expect.values()) + list(self.r_expect.values()):
+            for request in queue:
+                if request.port == port:
+                    request.lenient = True
+        for expected, _ in self.exp_p[port]:
+            self.maybe_tx[port].append(expected)
+            self._device_bytes_uncertain(port, expected)
+        for queue in (self.exp_np_read[port], self.exp_np_write[port], self.retry_np[port]):
+            self.maybe_tx[port].extend(expected for expected, _ in queue)
+        for request in self.exp_cpl[port]:
+            self.maybe_tx[port].extend(request.completions[len(request.sent):])
+        for write in self.dev_writes[port]:
+            self._add_maybe_write(port, write)
+        self.maybe_msi[port].extend(self.msi_expect[port])
+        for queue in (self.exp_p[port], self.exp_np_read[port], self.exp_np_write[port], self.exp_cpl[port],
+                      self.seen_p[port], self.dev_writes[port], self.msi_expect[port]):
+            queue.clear()
+        self.retry_np[port] = []
+        self.tags[port] = {}
+
+    def unrelax(self, port, endpoint_regions):
+        """Back to exact checks once the port is quiet: bytes a fault left open are taken from the far ends.
+
+        endpoint_regions: list of (pcie base, bytearray) of the device memory behind the port.
+        """
+        seen = self.env.memory.memory
+        for address in self.uncertain[port]:
+            self.memory_mirror.write(address, seen.read(address, 1))
+        memory = self.model.device_memory[port]
+        for address in self.device_uncertain[port]:
+            for base, region in endpoint_regions:
+                if base <= address < base + len(region):
+                    memory.bytes[address] = region[address - base]
+                    break
+        self.uncertain[port] = set()
+        self.device_uncertain[port] = set()
+        self.maybe_tx[port] = []
+        self.maybe_mem[port] = []
+        self.maybe_msi[port] = []
+        self.dev_write_log[port] = []
+        self.fence_marks[port] = []
+        self.last_msi[port] = None
+        self.unissued_reads[port] = []
+        self.pending_host_writes[port] = []
+        self.relaxed[port] = False
+
+    def reset_all(self):
+        """rst_n abandons every outstanding transaction on both sides."""
+        for port in range(2):
+            self.relax(port)
+        self.b_expect = {}
+        self.r_expect = {}
+        self.aw_pending.clear()
+        self.w_bursts.clear()
+        self.w_current = []
+        self.msi_matched = len(self.env.irq.messages)
 
     # -------------------------------------------------------------------------
     # End of test
@@ -476,9 +787,7 @@ class Scoreboard:
             check.expect(not queue, f"host writes with ID {awid} never answered: {list(queue)[:3]}")
         for arid, queue in self.r_expect.items():
             check.expect(not queue, f"host reads with ID {arid} never answered: {list(queue)[:3]}")
-        check.expect(len(self.env.irq.messages) == sum(
-            1 for port in range(2) for write in self.dev_write_log[port] if write.kind == "msi"
-        ), "MSI count")
+        check.equal(len(self.env.irq.messages), self.msi_matched, "MSI count")
         self.check_memory()
 
     def check_memory(self):
