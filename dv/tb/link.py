@@ -355,7 +355,7 @@ class LinkModel:
         for listener in self.tx_listeners:
             listener(entry)
         if self.up:
-            self.deliver_queue.put_nowait(tlp)
+            self.deliver_queue.put_nowait((tlp, self.epoch))
         else:
             self.lost.append(entry)
 
@@ -368,13 +368,19 @@ class LinkModel:
 
     async def _deliver(self):
         while True:
-            tlp = await self.deliver_queue.get()
+            tlp, epoch = await self.deliver_queue.get()
+            # A TLP whose link went down in the cycle it ended never reaches the function
+            if epoch != self.epoch or not self.up:
+                self.lost.append(tlp)
+                continue
+            self.delivering = True
             self._return_credits(tlp)
             if self.hang is not None and self.hang(tlp):
+                self.delivering = False
                 continue
-            if self.responder is not None and await self.responder(tlp):
-                continue
-            await self._function(tlp)
+            if self.responder is None or not await self.responder(tlp):
+                await self._function(tlp)
+            self.delivering = False
 
     async def _function(self, tlp):
         endpoint = self.endpoint
@@ -487,6 +493,7 @@ class LinkModel:
             self.budget = min(self.budget + self.bytes_per_cycle, self.beat_cost + self.bytes_per_cycle)
 
     beat_cost = 16.0
+    delivering = False
     debug_window = None
     credit_stalls = 0
     ready_stalls = 0

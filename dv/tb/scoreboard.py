@@ -85,6 +85,7 @@ class Scoreboard:
         self.uncertain = [set(), set()]
         self.device_uncertain = [set(), set()]
         self.retry_np = [[], []]
+        self.early_p = [[], []]
         self.msi_matched = 0
         self.lenient_answers = 0
 
@@ -125,10 +126,8 @@ class Scoreboard:
             aw = self.aw_pending.popleft()
             beats = self.w_bursts.popleft()
             self.checker.equal(len(beats), aw["len"] + 1, f"host W beats of AW at {aw['addr']:#x}")
-            write = self.model.host_write(
-                aw["id"], aw["addr"], aw["len"], aw["size"], aw["burst"],
-                [(beat["data"], beat["strb"]) for beat in beats],
-            )
+            write = self._lenient_model(self.model.host_write, aw["id"], aw["addr"], aw["len"], aw["size"],
+                                        aw["burst"], [(beat["data"], beat["strb"]) for beat in beats])
             write.aw_cycle = aw["cycle"]
             write.wlast_cycle = beats[-1]["cycle"]
             write.b_cycle = None
@@ -148,6 +147,22 @@ class Scoreboard:
                     else:
                         self.exp_np_write[write.port].append((tlp, write))
                 self._match_posted(write.port)
+
+    def _lenient_model(self, function, *arguments):
+        """The model's answer, taken as if the port were up when it is under a fault.
+
+        A request to such a port may still be served as normal, depending on when the block saw the fault,
+        so the normal outcome is the one kept and the contained response is allowed beside it.
+        """
+        request = function(*arguments)
+        port = request.port
+        if port is None or not self.relaxed[port] or self.model.port_normal[port]:
+            return request
+        self.model.port_normal[port] = True
+        try:
+            return function(*arguments)
+        finally:
+            self.model.port_normal[port] = False
 
     def _on_b(self, entry):
         queue = self.b_expect.get(entry["id"])
@@ -178,7 +193,8 @@ class Scoreboard:
     # Host reads
     # -------------------------------------------------------------------------
     def _on_ar(self, entry):
-        read = self.model.host_read(entry["id"], entry["addr"], entry["len"], entry["size"], entry["burst"])
+        read = self._lenient_model(self.model.host_read, entry["id"], entry["addr"], entry["len"], entry["size"],
+                                   entry["burst"])
         read.ar_cycle = entry["cycle"]
         read.beat_index = 0
         read.mrd_done = [False] * len(read.mrds)
@@ -218,6 +234,10 @@ class Scoreboard:
             if queue and queue[0] is read:
                 queue.popleft()
             read.done_cycle = entry["cycle"]
+            if getattr(read, "expiring", None) and read.port is not None:
+                for tag, owner in list(self.tags[read.port].items()):
+                    if isinstance(owner["owner"], tuple) and owner["owner"][0] is read:
+                        del self.tags[read.port][tag]
             if not read.lenient:
                 self._read_latency(read, entry)
 
@@ -231,6 +251,15 @@ class Scoreboard:
         else:
             beats = self.model.expected_beats(read)
         lane_set, data, resp = beats[index]
+        expiring = getattr(read, "expiring", None)
+        if expiring:
+            mrd = self.model.read_beat_mrd(read, index)
+            if mrd in expiring:
+                line = (read.address if index == 0 else (read.address & ~((1 << read.size) - 1))
+                        + index * (1 << read.size)) & ~7
+                pcie = [(line + lane + read.offset) % (1 << 64) for lane in lane_set]
+                if not all(address in expiring[mrd] for address in pcie):
+                    data, resp = None, SLVERR
         self.checker.equal(RESP_NAMES[entry["resp"]], RESP_NAMES[resp], f"{read} beat {index} RRESP")
         self.checker.equal(entry["last"], int(index == read.length), f"{read} beat {index} RLAST")
         if data is not None and entry["resp"] == resp:
@@ -346,7 +375,16 @@ class Scoreboard:
                 del self.maybe_tx[port][index]
                 self.checker.count += 1
                 return
-        self.checker.expect(False, f"port {port} under a fault sent a TLP that no request explains: {tlp!r}")
+        if kind_of(tlp) == MWR and self.aw_pending:
+            # Sent ahead of its burst's WLAST: matched when the burst is taken
+            self.early_p[port].append(tlp)
+            address = int(tlp.address)
+            self.device_uncertain[port].update(range(address, address + len(tlp.data)))
+            return
+        near = [f"{expected}: {'; '.join(expected.differences(tlp))}" for expected in self.maybe_tx[port]
+                if expected.kind == kind_of(tlp) and expected.tag in (None, int(tlp.tag))][:3]
+        self.checker.expect(False, f"port {port} under a fault sent a TLP that no request explains: "
+                                   f"{kind_of(tlp)} tag {int(tlp.tag)}; nearest {near}")
 
     def _match_posted(self, port):
         while self.seen_p[port] and self.exp_p[port]:
@@ -394,7 +432,8 @@ class Scoreboard:
             request.aborted = True
         else:
             diffs = expected.differences(tlp)
-        self.checker.expect(not diffs, f"port {port} completion {len(request.sent)} of device read: "
+        self.checker.expect(not diffs, f"port {port} completion {len(request.sent)} of device read at "
+                                       f"{int(request.tlp.address):#x} attr {int(request.tlp.attr)}: "
                                        f"{'; '.join(diffs)} ({expected})")
         request.sent.append(record)
         if len(request.sent) == 1:
@@ -483,7 +522,7 @@ class Scoreboard:
     def _rx_completion(self, port, item):
         tlp = item.tlp
         entry = self.tags[port].get(int(tlp.tag))
-        if entry is None or getattr(item, "unexpected", False):
+        if entry is None or getattr(item, "unexpected", False) or getattr(item, "malformed", False):
             return
         owner = entry["owner"]
         status = int(tlp.status)
@@ -504,6 +543,11 @@ class Scoreboard:
                 self.tags[port].pop(int(tlp.tag), None)
                 return
             payload_bytes = 4 * int(tlp.length) - (int(tlp.lower_address) & 3)
+            if entry.get("expiring"):
+                start, stop = read.mrd_ranges[index]
+                first = (stop - int(tlp.byte_count)) if int(tlp.byte_count) <= stop - start else start
+                read.expiring[index].update(range(first, min(stop, first + payload_bytes)))
+                return
             if int(tlp.byte_count) <= payload_bytes:
                 self.tags[port].pop(int(tlp.tag), None)
                 read.mrd_done[index] = True
@@ -661,9 +705,15 @@ class Scoreboard:
             return
         port = write.port
         for tlp in write.tlps:
-            self.maybe_tx[port].append(tlp)
             if tlp.kind == MWR:
                 self._device_bytes_uncertain(port, tlp)
+                early = next((index for index, seen in enumerate(self.early_p[port]) if not tlp.differences(seen)),
+                             None)
+                if early is not None:
+                    del self.early_p[port][early]
+                    self.checker.count += 1
+                    continue
+            self.maybe_tx[port].append(tlp)
 
     def _device_bytes_uncertain(self, port, tlp):
         for index in range(len(tlp.data)):
@@ -704,6 +754,28 @@ class Scoreboard:
         if any(start + index in self.uncertain[port] for index in range(4 * int(tlp.length))):
             cpl.data_mask = [False] * len(cpl.data)
 
+    def fail_request(self, port, tag):
+        """A request whose completion will never come: its host answer is the completion timeout's."""
+        entry = self.tags[port].get(tag)
+        if entry is None:
+            return False
+        owner = entry["owner"]
+        if isinstance(owner, tuple):
+            read, index = owner
+            if read.config is not None:
+                read.final = [(read.beats[0][0], None, SLVERR)]
+                self.tags[port].pop(tag)
+            else:
+                # Lines released before the expiry keep their data
+                if not hasattr(read, "expiring"):
+                    read.expiring = {}
+                read.expiring[index] = set()
+                entry["expiring"] = True
+        else:
+            owner.bresp = SLVERR
+            self.tags[port].pop(tag)
+        return True
+
     def relax(self, port):
         """From now on every outcome of port may also be the one a fault gives."""
         if self.relaxed[port]:
@@ -716,6 +788,10 @@ class Scoreboard:
         for expected, _ in self.exp_p[port]:
             self.maybe_tx[port].append(expected)
             self._device_bytes_uncertain(port, expected)
+        # MemWr TLPs sent ahead of their burst's WLAST
+        for record in self.seen_p[port]:
+            address = int(record.tlp.address)
+            self.device_uncertain[port].update(range(address, address + len(record.tlp.data)))
         for queue in (self.exp_np_read[port], self.exp_np_write[port], self.retry_np[port]):
             self.maybe_tx[port].extend(expected for expected, _ in queue)
         for request in self.exp_cpl[port]:
@@ -743,6 +819,9 @@ class Scoreboard:
                 if base <= address < base + len(region):
                     memory.bytes[address] = region[address - base]
                     break
+        self.checker.expect(not self.early_p[port], f"port {port} sent MemWr TLPs that no host write explains: "
+                                                   f"{self.early_p[port][:3]}")
+        self.early_p[port] = []
         self.uncertain[port] = set()
         self.device_uncertain[port] = set()
         self.maybe_tx[port] = []
@@ -761,6 +840,8 @@ class Scoreboard:
             self.relax(port)
         self.b_expect = {}
         self.r_expect = {}
+        # Bursts cut by the reset never pair, so the TLPs they sent are left unexplained
+        self.early_p = [[], []]
         self.aw_pending.clear()
         self.w_bursts.clear()
         self.w_current = []

@@ -203,8 +203,8 @@ class InterleavedCompleter:
         endpoint = self.link.endpoint
         if not endpoint.match_bar(tlp.address):
             return False
-        fault = self.fault(tlp) if self.fault else None
         completions = self.completions(tlp)
+        fault = self.fault(tlp, completions) if self.fault else None
         self.stats.split(f"host read completions per MRd, port {self.port}", len(completions))
         if fault == "hang":
             self.held.append((tlp, completions))
@@ -221,7 +221,7 @@ class InterleavedCompleter:
             attr = self.rng.choice((ATTR_RO, ATTR_IDO, ATTR_RO | ATTR_IDO))
         for cpl in completions:
             cpl.attr = attr
-        self.pending.append([now() + self.rng.randint(0, 40), completions])
+        self.pending.append([now() + self.rng.randint(0, 40), completions, self.link.epoch])
         return True
 
     def error_completion(self, tlp, fault):
@@ -278,6 +278,10 @@ class InterleavedCompleter:
             if not ready:
                 continue
             entry = self.rng.choice(ready)
+            # Completions of a link that went down since their request are lost with it
+            if entry[2] != self.link.epoch or not self.link.up:
+                self.pending.remove(entry)
+                continue
             self.link.send(entry[1].pop(0))
             if not entry[1]:
                 self.pending.remove(entry)
@@ -421,6 +425,8 @@ class Stats:
         for record in env.memory.read_log:
             self.count("memory reads", f"port {record.arid // 16} len {length_bin(record.length + 1)}")
         self.count("MSI", "messages", len(env.irq.messages))
+        self.count("answers checked against the outcomes a fault allows", "host beats and B",
+                   env.scoreboard.lenient_answers)
 
     def report(self, log, name):
         lines = [f"{name} reached:"]
@@ -562,7 +568,7 @@ class Traffic:
         for request_tlp, key, token in self.device_reads[port]:
             request = self._board_read(port, request_tlp)
             done = request is not None and (request.aborted or len(request.sent) >= len(request.completions))
-            if done or self.board.relaxed[port] or (request is None and self._dropped(port, request_tlp)):
+            if done or (request is None and self._dropped(port, request_tlp)):
                 self.locks.free(key, token)
                 self.tags[port].discard(int(request_tlp.tag))
             else:
@@ -576,22 +582,33 @@ class Traffic:
     def _board_read(port, tlp):
         return getattr(tlp, "board_request", None)
 
-    def port_quiet(self, port):
+    def busy_reasons(self, port):
+        """What of one port is still in flight, empty when the port is quiet."""
         link = self.env.links[port]
         board = self.board
         memory = self.env.memory
-        return (
-            not self.host_busy(port) and not self.device_busy(port) and link.idle() and link.tx_current is None
-            and link.deliver_queue.empty() and self.completers[port].idle()
-            and not board.exp_p[port] and not board.exp_np_read[port] and not board.exp_np_write[port]
-            and not board.exp_cpl[port] and not board.dev_writes[port] and not board.msi_expect[port]
-            and not board.tags[port] and not board.retry_np[port]
-            and not any(record.awid == port for queue in memory.b_queues.values() for record in queue)
-            and not any(record.awid == port for record in memory.pending_aw)
-            and (memory.b_current is None or memory.b_current.awid != port)
-            and not any(record.arid // 16 == port for record in memory.reads)
-            and (memory.r_current is None or memory.r_current.arid // 16 != port)
-        )
+        reasons = {
+            "host requests": self.host_busy(port),
+            "device reads": self.device_busy(port),
+            "link RX queue": not link.idle(),
+            "TX TLP": link.tx_current is not None or not link.deliver_queue.empty() or link.delivering,
+            "completer": not self.completers[port].idle(),
+            "posted TLPs expected": bool(board.exp_p[port]),
+            "NP TLPs expected": bool(board.exp_np_read[port] or board.exp_np_write[port] or board.retry_np[port]),
+            "tags in flight": bool(board.tags[port]),
+            "device read completions expected": bool(board.exp_cpl[port]),
+            "device writes expected": bool(board.dev_writes[port]),
+            "MSI expected": bool(board.msi_expect[port]),
+            "memory writes": any(record.awid == port for queue in memory.b_queues.values() for record in queue)
+            or any(record.awid == port for record in memory.pending_aw)
+            or (memory.b_current is not None and memory.b_current.awid == port),
+            "memory reads": any(record.arid // 16 == port for record in memory.reads)
+            or (memory.r_current is not None and memory.r_current.arid // 16 == port),
+        }
+        return [name for name, busy in reasons.items() if busy]
+
+    def port_quiet(self, port):
+        return not self.busy_reasons(port)
 
     async def pause(self, port, timeout=20000, what="pause"):
         """Stop new traffic of one port and wait until everything of it has ended."""
@@ -599,7 +616,17 @@ class Traffic:
         start = now()
         while not self.port_quiet(port):
             if now() - start > timeout:
-                self.env.checker.expect(False, f"{what}: port {port} traffic not drained in {timeout} cycles")
+                board = self.board
+                detail = {
+                    "reasons": self.busy_reasons(port), "tags": board.tags[port],
+                    "NP": list(board.exp_np_read[port])[:3] + list(board.exp_np_write[port])[:3],
+                    "P": list(board.exp_p[port])[:3], "completions": [
+                        (hex(int(request.tlp.address)), len(request.sent), len(request.completions))
+                        for request in list(board.exp_cpl[port])[:3]],
+                    "host": [task for task, _, _ in self.host_tasks[port]][:4],
+                }
+                self.env.checker.expect(False, f"{what}: port {port} traffic not drained in {timeout} cycles: "
+                                               f"{detail}")
                 return False
             await ClockCycles(self.env.dut.clk, 8)
         return True
@@ -619,6 +646,8 @@ class Traffic:
                 return False
 
     async def change_modes(self, port, modes, what="mode change"):
+        if self.board.relaxed[port]:
+            return False
         """New modes for one port, written only once the port is quiet and shows its idle bit."""
         if not await self.pause(port, what=what):
             return False
@@ -886,7 +915,9 @@ class Traffic:
             length = rng.randint(5, 128)
         else:
             length = rng.randint(129, 1024)
-        shared = rng.random() < 0.4
+        attr = self._attr()
+        # An IDO read waits only for its own function's writes, so it reads memory that no write touches
+        shared = rng.random() < 0.4 or bool(attr & ATTR_IDO)
         high = rng.random() < 0.2
         base = SHARED_READ_AREA if shared else self._area(port, high)
         if shared and high:
@@ -898,7 +929,7 @@ class Traffic:
         free = [tag for tag in range(256) if tag not in self.tags[port]]
         tag = free[self.next_tag[port] % len(free)]
         self.next_tag[port] += rng.randint(1, 5)
-        tlp = make_mrd(address, 4 * length, self._rid(port), tag, attr=self._attr(),
+        tlp = make_mrd(address, 4 * length, self._rid(port), tag, attr=attr,
                        force_64=high or rng.random() < 0.05)
         if length == 1 and rng.random() < 0.15:
             tlp.first_be = 0

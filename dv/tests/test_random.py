@@ -12,28 +12,43 @@ from tb.common import now
 from tb.env import Env
 
 from .host_write import check_device_memory
+from .rand_faults import Faults
 from .rand_support import (
     IntxChecker, Modes, Pressure, Stats, Traffic, check_vendor_reads, draw_credits, fill_devices,
 )
 
 SEEDS = {
     "random_traffic": [1, 2, 3, 4, 5, 6, 7, 8],
+    "random_errors": [1, 2, 3, 4, 5, 6, 7, 8],
 }
 
 PHASES = 2
 PHASE_CYCLES = 9000
 CTO_CHOICES = (50, 80, 200, 1000, 50000)
 
+# Short timeouts keep a timed-out request inside the time a seed may take
+ERROR_CTO_CHOICES = (50, 60, 80)
+FAULT_EVENTS = 5
+FAULTS = (
+    "poisoned_write", "poisoned_completion", "unexpected_completion", "malformed_completion", "completion_timeout",
+    "unsupported_request", "error_message", "malformed_request", "credits_withheld", "link_down", "reset",
+)
+LONG_FAULTS = ("completion_timeout", "credits_withheld")
+
 
 # =============================================================================
 # Phases
 # =============================================================================
-async def start_phase(env, traffic, stats, intx, phase):
+async def start_phase(env, traffic, stats, intx, phase, cto_choices=CTO_CHOICES, finite_posted=False):
     """Reset with new partner credits, then program both ports with modes drawn for this phase."""
     rng = env.rng
     dut = env.dut
     credits = [draw_credits(rng) for _ in range(2)]
-    modes = [Modes.draw(rng, CTO_CHOICES) for _ in range(2)]
+    if finite_posted:
+        for _, limits in credits:
+            if limits["ph"] == 0:
+                limits.update(ph=32, pd=1024)
+    modes = [Modes.draw(rng, cto_choices) for _ in range(2)]
     pressure = Pressure(rng, heavy=phase > 0)
 
     # Credits change only while the link is down
@@ -57,6 +72,7 @@ async def start_phase(env, traffic, stats, intx, phase):
     await env.wait_normal()
     pressure.apply(env)
     stats.notes.append(f"phase {phase} backpressure: {pressure}")
+    return modes
 
 
 async def mode_changes(env, traffic, until):
@@ -68,6 +84,14 @@ async def mode_changes(env, traffic, until):
             return
         port = rng.randrange(2)
         await traffic.change_modes(port, Modes.draw(rng, CTO_CHOICES))
+
+
+def draw_faults(rng):
+    """Faults of one seed: at most one of those that wait a whole completion timeout."""
+    short = [name for name in FAULTS if name not in LONG_FAULTS]
+    picked = rng.sample(short, FAULT_EVENTS - 1)
+    picked.insert(rng.randrange(FAULT_EVENTS), rng.choice(LONG_FAULTS + ("reset", "link_down")))
+    return picked
 
 
 async def end_phase(env, traffic, what):
@@ -106,3 +130,46 @@ async def random_traffic(dut):
     check_device_memory(env)
     check_vendor_reads(env, traffic)
     await env.finish()
+
+
+# =============================================================================
+# Traffic with faults
+# =============================================================================
+@cocotb.test()
+async def random_errors(dut):
+    """The random traffic with one fault at a time; the other port stays under the model's check throughout."""
+    env = Env(dut)
+    rng = env.rng
+    stats = Stats()
+    traffic = Traffic(env, stats)
+    intx = IntxChecker(env, stats)
+    faults = Faults(env, traffic, intx, stats)
+    fill_devices(env)
+
+    modes = await start_phase(env, traffic, stats, intx, 0, cto_choices=ERROR_CTO_CHOICES, finite_posted=True)
+    traffic.start()
+    plan = draw_faults(rng)
+    stats.notes.append(f"fault plan: {plan}")
+    for name in plan:
+        await env.cycles(rng.randint(300, 1500))
+        port = rng.randrange(2)
+        env.log.info("fault %s on port %d at cycle %d, modes %s", name, port, now(), modes[port])
+        if name == "reset":
+            await faults.reset(modes)
+        else:
+            await getattr(faults, name)(port)
+        if rng.random() < 0.4:
+            port = rng.randrange(2)
+            new = Modes.draw(rng, ERROR_CTO_CHOICES)
+            if await traffic.change_modes(port, new):
+                modes[port] = new
+    await env.cycles(rng.randint(500, 1500))
+    await end_phase(env, traffic, "end of the faults")
+    intx.final()
+
+    stats.collect(env)
+    stats.report(env.log, "random_errors")
+    check_device_memory(env)
+    check_vendor_reads(env, traffic)
+    await env.finish()
+

@@ -1,0 +1,427 @@
+# =============================================================================
+# rand_faults.py
+# Faults injected into random traffic and the port recovery
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from model import config as cfg
+from model.config import RegisterModel
+from tb.common import now
+from tb.tlp import (
+    MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, Tlp, TlpType, make_mrd, make_mwr,
+)
+
+from .rand_support import HOST_REGION, PORT_AREA, endpoint_regions
+
+ALL_ERRORS = (1 << (cfg.ERR_MSG_COR + 1)) - 1
+STATE_DOWN, STATE_NORMAL, STATE_CONTAINED, STATE_DRAINING = 0, 1, 2, 3
+TICK = 80
+
+# Dedicated AXI IDs of the fault scripts, used by no random agent
+SCRIPT_IDS = range(48, 64)
+UR_ADDRESS = 1 << 40
+
+
+def bits(*numbers):
+    value = 0
+    for number in numbers:
+        value |= 1 << number
+    return value
+
+
+class Faults:
+    """One fault at a time on one port, while the other port's traffic stays under exact checks."""
+
+    def __init__(self, env, traffic, intx, stats):
+        self.env = env
+        self.traffic = traffic
+        self.intx = intx
+        self.stats = stats
+        self.board = env.scoreboard
+        self.check = env.checker
+        self.rng = env.rng
+        self.script_id = 0
+
+    # -------------------------------------------------------------------------
+    # Helpers
+    # -------------------------------------------------------------------------
+    def config(self, port):
+        return self.env.model.port(port)
+
+    def contains(self, port, error_bit):
+        return self.config(port).contains(error_bit)
+
+    def next_id(self):
+        self.script_id += 1
+        return SCRIPT_IDS[self.script_id % len(SCRIPT_IDS)]
+
+    async def wait_for(self, condition, timeout, what):
+        start = now()
+        while not condition():
+            if now() - start > timeout:
+                self.check.expect(False, f"timed out after {timeout} cycles waiting for {what}")
+                return False
+            await RisingEdge(self.env.dut.clk)
+        return True
+
+    async def state(self, port):
+        return ((await self.env.read_reg(cfg.port_base(port) + cfg.STATUS)) >> 2) & 3
+
+    async def errors(self, port, must, may, what):
+        """ERR_STATUS holds every bit of must and nothing beyond must and may; the other port holds none."""
+        base = cfg.port_base(port)
+        status = await self.env.read_reg(base + cfg.ERR_STATUS)
+        self.check.equal(status & must, must, f"{what}: port {port} ERR_STATUS {status:#06x} lacks expected bits")
+        if not self.check.equal(status & ~(must | may), 0, f"{what}: port {port} ERR_STATUS {status:#06x} has "
+                                                           f"bits beyond the fault's"):
+            log = await self.env.read_reg(base + cfg.LOG_CTRL)
+            header = [await self.env.read_reg(base + cfg.LOG_HDR0 + 4 * index) for index in range(4)]
+            self.env.log.error("%s: port %d log %#x header %s", what, port, log,
+                               " ".join(f"{word:08x}" for word in header))
+        if must:
+            log = await self.env.read_reg(base + cfg.LOG_CTRL)
+            logged = (log >> 4) & 0xF
+            headered = must & bits(cfg.ERR_MALFORMED, cfg.ERR_RX_OVERFLOW, cfg.ERR_MSG_FATAL, cfg.ERR_POISON,
+                                   cfg.ERR_UNEXP_CPL, cfg.ERR_UNSUP_REQ, cfg.ERR_MSG_NONFATAL, cfg.ERR_MSG_COR)
+            if headered:
+                self.check.expect(log & 1 and (1 << logged) & (must | may),
+                                  f"{what}: port {port} log {log:#x} does not hold one of the fault's errors")
+        other = 1 - port
+        status_other = await self.env.read_reg(cfg.port_base(other) + cfg.ERR_STATUS)
+        self.check.equal(status_other, 0, f"{what}: port {other} ERR_STATUS while the fault was on port {port}")
+        await self.env.write_reg(base + cfg.ERR_STATUS, ALL_ERRORS)
+        await self.env.write_reg(base + cfg.LOG_CTRL, 1)
+        return status
+
+    def relax(self, port):
+        self.board.relax(port)
+        self.intx.relax(port)
+
+    async def recover(self, port, must, may, what, release=True):
+        """Quiet the port, check its errors, release it if contained and go back to exact checks."""
+        env = self.env
+        link = env.links[port]
+        traffic = self.traffic
+        traffic.paused[port] = True
+        await self.wait_for(lambda: not traffic.host_busy(port), 6000, f"{what}: host requests to port {port}")
+
+        # Nothing of the old link may reach the new one
+        traffic.completers[port].clear()
+        if not link.up:
+            link._drop_rx()
+        traffic.forget(port)
+        await traffic.pause(port, timeout=6000, what=what)
+        env.model.port_normal[port] = False
+        await self.errors(port, must, may, what)
+
+        state = await self.state(port)
+        if state == STATE_CONTAINED and release:
+            await env.write_reg(cfg.port_base(port) + cfg.LINK_CTRL, 1)
+        await env.wait_normal(ports=(port,), timeout=8000)
+        await traffic.wait_idle_bit(port)
+        self.board.unrelax(port, endpoint_regions(env, port))
+        self.intx.unrelax(port)
+        traffic.forget(port)
+        traffic.resume(port)
+
+    async def settle_exact(self, port, must, may, what, cycles=400):
+        """A fault that does not contain the port: the port stays under exact checks."""
+        await self.env.cycles(cycles)
+        self.check.equal((await self.state(port)), STATE_NORMAL, f"{what}: port {port} state")
+        await self.errors(port, must, may, what)
+
+    async def contained(self, port, what, timeout=3000):
+        """The port leaves NORMAL after a fault of its trigger's classes."""
+        start = now()
+        while (await self.state(port)) == STATE_NORMAL:
+            if now() - start > timeout:
+                self.check.expect(False, f"{what}: port {port} still NORMAL {timeout} cycles after the fault")
+                return False
+        self.env.model.port_normal[port] = False
+        return True
+
+    async def fault(self, port, error_bit, inject, what, may=0, settle=400):
+        """Inject a fault of one error class, with containment when the trigger takes that class."""
+        self.stats.errors[what] += 1
+        if self.contains(port, error_bit):
+            self.relax(port)
+            await inject()
+            if await self.contained(port, what):
+                self.stats.errors[f"{what}, port contained"] += 1
+                await self.env.cycles(self.rng.randint(50, 600))
+            await self.recover(port, bits(error_bit), may, what)
+        else:
+            await inject()
+            await self.settle_exact(port, bits(error_bit), may, what, settle)
+
+    # -------------------------------------------------------------------------
+    # Faults
+    # -------------------------------------------------------------------------
+    async def poisoned_write(self, port):
+        env = self.env
+        address = PORT_AREA[port] + self.rng.randrange(0, 0x8000 - 64, 4)
+        tlp = make_mwr(address, self.rng.randbytes(32), self.traffic._rid(port), ep=True)
+
+        async def inject():
+            env.links[port].send(tlp)
+            await self.wait_for(env.links[port].idle, 3000, "poisoned write taken")
+
+        await self.fault(port, cfg.ERR_POISON, inject, "poisoned device write")
+
+    async def poisoned_completion(self, port):
+        completer = self.traffic.completers[port]
+        done = {"count": 0}
+
+        def hook(tlp, completions):
+            if done["count"]:
+                return None
+            done["count"] += 1
+            return "poison"
+
+        async def inject():
+            completer.fault = hook
+            await self.read_script(port, 2)
+            completer.fault = None
+
+        # A poisoned completion in the middle of a split request may leave the rest of it unexpected
+        await self.fault(port, cfg.ERR_POISON, inject, "poisoned completion", may=bits(cfg.ERR_UNEXP_CPL))
+
+    async def unexpected_completion(self, port):
+        env = self.env
+        link = env.links[port]
+
+        async def inject():
+            cpl = Tlp()
+            cpl.fmt_type = TlpType.CPL_DATA
+            cpl.requester_id = self.config(port).req_id if self.rng.random() < 0.5 else 0x0BAD
+            cpl.tag = self.rng.randint(32, 255) if cpl.requester_id != 0x0BAD else self.rng.randrange(32)
+            cpl.completer_id = link.endpoint.pcie_id
+            cpl.byte_count = 8
+            cpl.lower_address = 0
+            cpl.set_data(self.rng.randbytes(8))
+            item = link.send(cpl)
+            item.unexpected = True
+            await self.wait_for(lambda: item.eop_cycle is not None or item.dropped, 3000, "unexpected completion")
+
+        await self.fault(port, cfg.ERR_UNEXP_CPL, inject, "unexpected completion")
+
+    async def malformed_completion(self, port):
+        """A held read gets a completion with a wrong byte count, then its correct completions."""
+        env = self.env
+        link = env.links[port]
+        completer = self.traffic.completers[port]
+        held = []
+
+        def hook(tlp, completions):
+            if held:
+                return None
+            held.append(tlp)
+            return "hang"
+
+        async def inject():
+            completer.fault = hook
+            tasks = self.read_tasks(port, 1)
+            await self.wait_for(lambda: bool(completer.held), 3000, "MRd to hold")
+            completer.fault = None
+            tlp, completions = completer.held.pop(0)
+            bad = completer.completions(tlp)[0]
+            bad.byte_count = (bad.byte_count + 4) & 0xFFF
+            item = link.send(bad)
+            item.malformed = True
+            await self.wait_for(lambda: item.eop_cycle is not None or item.dropped, 3000, "malformed completion")
+            for cpl in completions:
+                link.send(cpl)
+            await self.wait_for(lambda: all(task.done() for task in tasks), 8000, "held read answered")
+
+        await self.fault(port, cfg.ERR_MALFORMED, inject, "malformed completion")
+
+    async def completion_timeout(self, port):
+        """Host reads whose device stops answering, wholly or after the first split, then late completions."""
+        env = self.env
+        link = env.links[port]
+        completer = self.traffic.completers[port]
+        partial = self.rng.random() < 0.5
+        count = self.rng.randint(1, 2)
+        taken = []
+
+        def hook(tlp, completions):
+            if len(taken) >= count or (partial and len(completions) < 2):
+                return None
+            taken.append(tlp)
+            if not self.board.relaxed[port]:
+                self.board.fail_request(port, int(tlp.tag))
+            return "partial" if partial else "hang"
+
+        async def inject():
+            completer.fault = hook
+            await self.read_script(port, count, timeout=(self.config(port).cto_us + 4) * TICK + 4000, partial=partial)
+            completer.fault = None
+            for _, completions in completer.held:
+                for cpl in completions[:1]:
+                    item = link.send(cpl)
+                    item.unexpected = True
+            completer.held.clear()
+            await self.wait_for(lambda: link.idle() or not link.up, 3000, "late completions taken")
+
+        what = "completion timeout" + (" after a first split" if partial else "")
+        # Containment flushes the tag, so the late completion is then dropped without an error of its own
+        if self.contains(port, cfg.ERR_CPL_TIMEOUT):
+            await self.fault(port, cfg.ERR_CPL_TIMEOUT, inject, what, may=bits(cfg.ERR_UNEXP_CPL))
+        else:
+            # The late completion comes inside the tag's quarantine, so it is dropped as unexpected
+            self.stats.errors[what] += 1
+            await inject()
+            await self.settle_exact(port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), 0, what)
+
+    async def unsupported_request(self, port):
+        env = self.env
+        link = env.links[port]
+        rid = self.traffic._rid(port)
+
+        async def inject():
+            if self.rng.random() < 0.5:
+                tlp = make_mwr(UR_ADDRESS + self.rng.randrange(0, 1 << 30, 4), self.rng.randbytes(16), rid)
+            else:
+                free = [tag for tag in range(256) if tag not in self.traffic.tags[port]]
+                tlp = make_mrd(UR_ADDRESS * self.rng.randint(1, 1000) + self.rng.randrange(0, 1 << 20, 4),
+                               4 * self.rng.randint(1, 64), rid, self.rng.choice(free))
+            link.send(tlp)
+            await self.wait_for(link.idle, 3000, "unsupported request taken")
+
+        await self.fault(port, cfg.ERR_UNSUP_REQ, inject, "unsupported request")
+
+    async def error_message(self, port):
+        env = self.env
+        code, error_bit = self.rng.choice(((MSG_ERR_FATAL, cfg.ERR_MSG_FATAL), (MSG_ERR_NONFATAL, cfg.ERR_MSG_NONFATAL),
+                                          (MSG_ERR_COR, cfg.ERR_MSG_COR)))
+
+        async def inject():
+            env.links[port].send(MessageTlp(code, ROUTE_TO_RC, self.traffic._rid(port) & ~7))
+            await self.wait_for(env.links[port].idle, 3000, "error message taken")
+
+        await self.fault(port, error_bit, inject, f"error message {code:#x}")
+
+    async def malformed_request(self, port):
+        """A device write across 4 KB or above MPS."""
+        env = self.env
+        link = env.links[port]
+        mps = self.config(port).mps
+        if self.rng.random() < 0.5:
+            address = PORT_AREA[port] + 0x1000 * self.rng.randint(1, 6) - 8
+            payload = self.rng.randbytes(16)
+        else:
+            address = PORT_AREA[port] + 0x100 * self.rng.randint(1, 60)
+            payload = self.rng.randbytes(mps + 4)
+
+        async def inject():
+            tlp = make_mwr(address, payload, self.traffic._rid(port))
+            item = link.send(tlp)
+            item.malformed = True
+            await self.wait_for(lambda: item.eop_cycle is not None or item.dropped, 3000, "malformed write")
+
+        await self.fault(port, cfg.ERR_MALFORMED, inject, "malformed device write")
+
+    async def credits_withheld(self, port):
+        """The partner returns no credit for longer than the completion timeout: a transmit stall."""
+        env = self.env
+        link = env.links[port]
+        what = "credits withheld"
+        self.stats.errors[what] += 1
+        # A held AW or AR of the port also raises a host stall
+        must = bits(cfg.ERR_TX_STALL)
+        may = bits(cfg.ERR_HOST_STALL)
+        if self.contains(port, cfg.ERR_TX_STALL):
+            self.relax(port)
+        link.credit_hold = True
+        tasks = []
+        for index in range(6):
+            offset = self.rng.randrange(0, HOST_REGION // 2, 64)
+            data = self.rng.randbytes(256)
+            mask = [(byte // 4) % 2 == 0 for byte in range(256)]
+            tasks.append(env.host.start_write(env.host_address(port, index % 2, offset + HOST_REGION), data,
+                                              awid=self.next_id(), mask=mask))
+        hold = (self.config(port).cto_us + 4) * TICK
+        await env.cycles(hold)
+        link.credit_hold = False
+        await self.wait_for(lambda: all(task.done() for task in tasks), 20000, f"{what}: writes answered")
+        if self.board.relaxed[port]:
+            if await self.contained(port, what, timeout=400):
+                self.stats.errors[f"{what}, port contained"] += 1
+            await self.recover(port, must, may, what)
+        else:
+            await self.settle_exact(port, must, may, what)
+
+    async def link_down(self, port):
+        """Surprise link down in mid-traffic; the port comes back without software, or after a release."""
+        env = self.env
+        what = "surprise link down"
+        self.stats.errors[what] += 1
+        self.relax(port)
+        env.links[port].forced_down = self.rng.randint(20, 400)
+        await self.wait_for(lambda: not env.links[port].up, 100, f"{what}: dl_up falls")
+        await env.cycles(self.rng.randint(0, 300))
+        await self.recover(port, bits(cfg.ERR_LINK_DOWN), 0, what)
+
+    async def reset(self, modes):
+        """rst_n in mid-traffic from both directions, then both ports programmed again."""
+        env = self.env
+        dut = env.dut
+        traffic = self.traffic
+        self.stats.errors["rst_n under traffic"] += 1
+        for port in range(2):
+            self.relax(port)
+            traffic.paused[port] = True
+        traffic.local_enabled = False
+        dut.rst_n.value = 0
+        low = self.rng.randint(1, 10)
+        self.stats.notes.append(f"rst_n low for {low} cycles from cycle {now()}")
+        await env.cycles(low)
+        self.board.reset_all()
+        for port in range(2):
+            traffic.completers[port].clear()
+            env.links[port]._drop_rx()
+        env.model.regs = RegisterModel()
+        env.model.port_normal = [False, False]
+        dut.rst_n.value = 1
+        self.intx.reset()
+        await RisingEdge(dut.clk)
+        traffic.forget()
+        for port in range(2):
+            status = await env.read_reg(cfg.port_base(port) + cfg.ERR_STATUS)
+            self.check.equal(status, 0, f"port {port} ERR_STATUS after rst_n")
+        await env.program(ctrl=[mode.ctrl for mode in modes])
+        for port in range(2):
+            await env.write_reg(cfg.port_base(port) + cfg.CTO, modes[port].cto)
+        await env.wait_normal(timeout=4000)
+        for port in range(2):
+            await traffic.pause(port, timeout=4000, what="after rst_n")
+            self.board.unrelax(port, endpoint_regions(env, port))
+            self.intx.unrelax(port)
+            traffic.resume(port)
+        traffic.local_enabled = True
+
+    # -------------------------------------------------------------------------
+    # Host reads of the fault scripts
+    # -------------------------------------------------------------------------
+    def read_tasks(self, port, count, partial=False):
+        env = self.env
+        tasks = []
+        for index in range(count):
+            offset = self.rng.randrange(0, HOST_REGION // 2, 8)
+            length = self.rng.choice((8, 24, 64, 200))
+            if partial:
+                length = self.rng.choice((136, 200))
+            tasks.append(env.host.start_read(env.host_address(port, index % 2, offset), length, arid=self.next_id()))
+        return tasks
+
+    async def read_script(self, port, count, timeout=8000, partial=False):
+        """Reads on their own IDs while the port's random host traffic waits, so that nothing queues behind."""
+        traffic = self.traffic
+        traffic.host_paused[port] = True
+        await self.wait_for(lambda: not traffic.host_busy(port), 8000, "port's host requests before the script")
+        tasks = self.read_tasks(port, count, partial)
+        await self.wait_for(lambda: all(task.done() for task in tasks), timeout, "script reads answered")
+        traffic.host_paused[port] = False
+        return tasks
