@@ -49,7 +49,9 @@ class HostMaster:
             if busy > 0.0:
                 channel.set_pause_generator(pause_generator(self.rng, busy))
             else:
+                # A cleared generator leaves the channel at its last pause value
                 channel.clear_pause_generator()
+                channel.pause = False
 
     async def write(self, address, data, awid=0, size=3, mask=None):
         """Write with an optional per-byte enable list; returns the AxiWriteResp."""

@@ -7,7 +7,7 @@ import logging
 from collections import deque
 
 from model.rc_model import (
-    DECERR, OKAY, ROUTE_PORT, SLVERR, first_be_offset, request_byte_count,
+    DECERR, OKAY, ROUTE_CONTAINED, ROUTE_PORT, SLVERR, first_be_offset, request_byte_count,
 )
 from model.tlp_expect import CA, CFGRD0, CFGRD1, CFGWR0, CFGWR1, CPL, CPLD, CRS, MRD, MWR, SC, UR, kind_of
 
@@ -111,6 +111,7 @@ class Scoreboard:
     # Host writes
     # -------------------------------------------------------------------------
     def _on_aw(self, entry):
+        entry["normal"] = list(self.model.port_normal)
         self.aw_pending.append(entry)
         self._pair_writes()
 
@@ -126,14 +127,14 @@ class Scoreboard:
             aw = self.aw_pending.popleft()
             beats = self.w_bursts.popleft()
             self.checker.equal(len(beats), aw["len"] + 1, f"host W beats of AW at {aw['addr']:#x}")
-            write = self._lenient_model(self.model.host_write, aw["id"], aw["addr"], aw["len"], aw["size"],
-                                        aw["burst"], [(beat["data"], beat["strb"]) for beat in beats])
+            write = self._lenient_model(self.model.host_write, aw.get("normal"), aw["id"], aw["addr"], aw["len"],
+                                        aw["size"], aw["burst"], [(beat["data"], beat["strb"]) for beat in beats])
             write.aw_cycle = aw["cycle"]
             write.wlast_cycle = beats[-1]["cycle"]
             write.b_cycle = None
             write.pending_tlps = len(write.tlps)
             write.crs_retries = 0
-            write.lenient = write.port is not None and self.relaxed[write.port]
+            write.lenient = self._is_lenient(write)
             self.host_writes.append(write)
             self.b_expect.setdefault(aw["id"], deque()).append(write)
             if write.lenient:
@@ -148,21 +149,28 @@ class Scoreboard:
                         self.exp_np_write[write.port].append((tlp, write))
                 self._match_posted(write.port)
 
-    def _lenient_model(self, function, *arguments):
-        """The model's answer, taken as if the port were up when it is under a fault.
+    def _lenient_model(self, function, normal, *arguments):
+        """The model's answer for a request, with the port state of its address handshake.
 
-        A request to such a port may still be served as normal, depending on when the block saw the fault,
-        so the normal outcome is the one kept and the contained response is allowed beside it.
+        A write is taken at WLAST, but the port it goes to was up or not when its AW was accepted.
         """
         request = function(*arguments)
         port = request.port
-        if port is None or not self.relaxed[port] or self.model.port_normal[port]:
+        if port is None or normal is None or normal[port] == self.model.port_normal[port]:
             return request
-        self.model.port_normal[port] = True
+        saved = self.model.port_normal[port]
+        self.model.port_normal[port] = normal[port]
         try:
             return function(*arguments)
         finally:
-            self.model.port_normal[port] = False
+            self.model.port_normal[port] = saved
+
+    def _is_lenient(self, request):
+        """A request to a port under a fault that the test did not yet know to be down may meet the fault.
+
+        One issued once the port is known to be down gets exactly the contained response.
+        """
+        return request.port is not None and self.relaxed[request.port] and request.route != ROUTE_CONTAINED
 
     def _on_b(self, entry):
         queue = self.b_expect.get(entry["id"])
@@ -193,8 +201,7 @@ class Scoreboard:
     # Host reads
     # -------------------------------------------------------------------------
     def _on_ar(self, entry):
-        read = self._lenient_model(self.model.host_read, entry["id"], entry["addr"], entry["len"], entry["size"],
-                                   entry["burst"])
+        read = self.model.host_read(entry["id"], entry["addr"], entry["len"], entry["size"], entry["burst"])
         read.ar_cycle = entry["cycle"]
         read.beat_index = 0
         read.mrd_done = [False] * len(read.mrds)
@@ -204,7 +211,7 @@ class Scoreboard:
         read.final = None
         read.tx_present = None
         read.idle_port = read.route == ROUTE_PORT and self._port_idle(read.port)
-        read.lenient = read.port is not None and self.relaxed[read.port]
+        read.lenient = self._is_lenient(read)
         self.host_reads.append(read)
         self.r_expect.setdefault(entry["id"], deque()).append(read)
         if read.lenient:
@@ -783,7 +790,7 @@ class Scoreboard:
         self.relaxed[port] = True
         for queue in list(self.b_expect.values()) + list(self.r_expect.values()):
             for request in queue:
-                if request.port == port:
+                if request.port == port and request.route != ROUTE_CONTAINED:
                     request.lenient = True
         for expected, _ in self.exp_p[port]:
             self.maybe_tx[port].append(expected)

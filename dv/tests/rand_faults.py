@@ -392,6 +392,8 @@ class Faults:
             status = await env.read_reg(cfg.port_base(port) + cfg.ERR_STATUS)
             self.check.equal(status, 0, f"port {port} ERR_STATUS after rst_n")
         await env.program(ctrl=[mode.ctrl for mode in modes])
+        for port, (secondary, subordinate) in enumerate(self.traffic.buses):
+            await env.write_reg(cfg.port_base(port) + cfg.BUS, secondary | subordinate << 8)
         for port in range(2):
             await env.write_reg(cfg.port_base(port) + cfg.CTO, modes[port].cto)
         await env.wait_normal(timeout=4000)

@@ -244,7 +244,7 @@ class InterleavedCompleter:
         while current < end:
             limit = min(end, (current & ~3) + self.mps)
             boundaries = list(range((current // self.rcb + 1) * self.rcb, limit + 1, self.rcb))
-            if end <= limit and (not boundaries or self.rng.random() < 0.4):
+            if end <= limit and (not boundaries or self.rng.random() < 0.25):
                 stop = end
             elif boundaries:
                 stop = self.rng.choice(boundaries)
@@ -378,6 +378,46 @@ class IntxChecker:
 
 
 # =============================================================================
+# Errors nobody injected
+# =============================================================================
+class IrqWatch:
+    """Cycles where irq_err rises: in clean traffic every rise is an error that no fault explains."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rises = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        level = 0
+        while True:
+            await RisingEdge(dut.clk)
+            value = int(dut.irq_err.value) if int(dut.rst_n.value) else 0
+            if value and not level:
+                self.rises.append(now())
+            level = value
+
+    async def report(self, what):
+        """Fails with both ports' error registers when irq_err rose; returns True when it did."""
+        if not self.rises:
+            return False
+        env = self.env
+        details = []
+        for port in range(2):
+            base = cfg.port_base(port)
+            status = await env.read_reg(base + cfg.ERR_STATUS)
+            state = await env.read_reg(base + cfg.STATUS)
+            log = await env.read_reg(base + cfg.LOG_CTRL)
+            header = [await env.read_reg(base + cfg.LOG_HDR0 + 4 * index) for index in range(4)]
+            details.append(f"port {port} ERR_STATUS {status:#06x} STATUS {state:#x} LOG_CTRL {log:#x} header "
+                           f"{' '.join(f'{word:08x}' for word in header)}")
+        env.checker.expect(False, f"{what}: irq_err rose at cycles {self.rises[:4]} with no error injected: "
+                                  f"{'; '.join(details)}")
+        return True
+
+
+# =============================================================================
 # What each seed reached
 # =============================================================================
 class Stats:
@@ -508,6 +548,8 @@ class Traffic:
         self.tags = [set(), set()]
         self.next_tag = [0, 0]
         self.vendor_tasks = []
+        self.buses = ((1, 1), (2, 3))
+        self.watch = None
         self.completers = [InterleavedCompleter(env, port, stats) for port in range(2)]
         self.token = 0
         self.ecam_chance = 0.1
@@ -610,7 +652,7 @@ class Traffic:
     def port_quiet(self, port):
         return not self.busy_reasons(port)
 
-    async def pause(self, port, timeout=20000, what="pause"):
+    async def pause(self, port, timeout=10000, what="pause"):
         """Stop new traffic of one port and wait until everything of it has ended."""
         self.paused[port] = True
         start = now()
@@ -627,7 +669,10 @@ class Traffic:
                 }
                 self.env.checker.expect(False, f"{what}: port {port} traffic not drained in {timeout} cycles: "
                                                f"{detail}")
-                return False
+                # Nothing later can pass once a request is lost, so the run stops here
+                if self.watch is not None:
+                    await self.watch.report(what)
+                self.env.checker.final()
             await ClockCycles(self.env.dut.clk, 8)
         return True
 

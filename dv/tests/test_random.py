@@ -14,7 +14,7 @@ from tb.env import Env
 from .host_write import check_device_memory
 from .rand_faults import Faults
 from .rand_support import (
-    IntxChecker, Modes, Pressure, Stats, Traffic, check_vendor_reads, draw_credits, fill_devices,
+    IntxChecker, IrqWatch, Modes, Pressure, Stats, Traffic, check_vendor_reads, draw_credits, fill_devices,
 )
 
 SEEDS = {
@@ -22,8 +22,10 @@ SEEDS = {
     "random_errors": [1, 2, 3, 4, 5, 6, 7, 8],
 }
 
+# The device behind a port takes its bus number from the first Type 0 request it sees
+BUS_LAYOUTS = (((1, 1), (2, 3)), ((1, 3), (4, 5)))
 PHASES = 2
-PHASE_CYCLES = 9000
+PHASE_CYCLES = 7000
 CTO_CHOICES = (50, 80, 200, 1000, 50000)
 
 # Short timeouts keep a timed-out request inside the time a seed may take
@@ -64,6 +66,7 @@ async def start_phase(env, traffic, stats, intx, phase, cto_choices=CTO_CHOICES,
     env.model.port_normal = [False, False]
 
     await env.program(ctrl=[mode.ctrl for mode in modes])
+    await bus_layout(env, traffic, stats, phase)
     for port in range(2):
         await env.write_reg(cfg.port_base(port) + cfg.CTO, modes[port].cto)
         traffic.set_modes(port, modes[port])
@@ -75,11 +78,22 @@ async def start_phase(env, traffic, stats, intx, phase, cto_choices=CTO_CHOICES,
     return modes
 
 
-async def mode_changes(env, traffic, until):
+async def bus_layout(env, traffic, stats, phase):
+    """Buses below each port: Type 1 behind port 1 only, or behind both with port 1 moved up."""
+    layout = BUS_LAYOUTS[env.rng.randrange(len(BUS_LAYOUTS))]
+    for port, (secondary, subordinate) in enumerate(layout):
+        await env.write_reg(cfg.port_base(port) + cfg.BUS, secondary | subordinate << 8)
+    traffic.buses = layout
+    stats.notes.append(f"phase {phase} buses (secondary, subordinate) per port: {layout}")
+
+
+async def mode_changes(env, traffic, watch, until):
     """Random mode changes of one port at a time, each while that port is idle."""
     rng = env.rng
     while True:
-        await env.cycles(rng.randint(2500, 5000))
+        await env.cycles(rng.randint(2000, 4000))
+        if await watch.report("traffic"):
+            env.checker.final()
         if now() >= until:
             return
         port = rng.randrange(2)
@@ -115,12 +129,14 @@ async def random_traffic(dut):
     stats = Stats()
     traffic = Traffic(env, stats)
     intx = IntxChecker(env, stats)
+    watch = IrqWatch(env)
+    traffic.watch = watch
     fill_devices(env)
 
     for phase in range(PHASES):
         await start_phase(env, traffic, stats, intx, phase)
         traffic.start()
-        await mode_changes(env, traffic, now() + PHASE_CYCLES)
+        await mode_changes(env, traffic, watch, now() + PHASE_CYCLES)
         await end_phase(env, traffic, f"phase {phase}")
         intx.final()
 
