@@ -10,7 +10,7 @@ from model import config as cfg
 from model.config import RegisterModel
 from tb.common import now
 from tb.tlp import (
-    MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, Tlp, TlpType, make_mrd, make_mwr,
+    is_mwr, MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, Tlp, TlpType, make_mrd, make_mwr,
 )
 
 from .rand_support import HOST_REGION, PORT_AREA, endpoint_regions
@@ -69,11 +69,15 @@ class Faults:
     async def state(self, port):
         return ((await self.env.read_reg(cfg.port_base(port) + cfg.STATUS)) >> 2) & 3
 
-    async def errors(self, port, must, may, what):
-        """ERR_STATUS holds every bit of must and nothing beyond must and may; the other port holds none."""
+    async def errors(self, port, must, may, what, any_of=0):
+        """ERR_STATUS holds every bit of must, one of any_of, and nothing beyond; the other port holds none."""
         base = cfg.port_base(port)
         status = await self.env.read_reg(base + cfg.ERR_STATUS)
         self.check.equal(status & must, must, f"{what}: port {port} ERR_STATUS {status:#06x} lacks expected bits")
+        if any_of:
+            self.check.expect(status & any_of, f"{what}: port {port} ERR_STATUS {status:#06x} has none of "
+                                               f"{any_of:#06x}")
+        may |= any_of
         if not self.check.equal(status & ~(must | may), 0, f"{what}: port {port} ERR_STATUS {status:#06x} has "
                                                            f"bits beyond the fault's"):
             log = await self.env.read_reg(base + cfg.LOG_CTRL)
@@ -99,7 +103,7 @@ class Faults:
         self.board.relax(port)
         self.intx.relax(port)
 
-    async def recover(self, port, must, may, what, release=True):
+    async def recover(self, port, must, may, what, release=True, any_of=0):
         """Quiet the port, check its errors, release it if contained and go back to exact checks."""
         env = self.env
         link = env.links[port]
@@ -114,7 +118,7 @@ class Faults:
         traffic.forget(port)
         await traffic.pause(port, timeout=6000, what=what)
         env.model.port_normal[port] = False
-        await self.errors(port, must, may, what)
+        await self.errors(port, must, may, what, any_of)
 
         state = await self.state(port)
         if state == STATE_CONTAINED and release:
@@ -281,12 +285,14 @@ class Faults:
         rid = self.traffic._rid(port)
 
         async def inject():
+            # Inside one 4 KB page, so that nothing but the address is wrong
+            page = UR_ADDRESS * self.rng.randint(1, 1000) + 0x1000 * self.rng.randrange(256)
             if self.rng.random() < 0.5:
-                tlp = make_mwr(UR_ADDRESS + self.rng.randrange(0, 1 << 30, 4), self.rng.randbytes(16), rid)
+                tlp = make_mwr(page + self.rng.randrange(0, 0x1000 - 16, 4), self.rng.randbytes(16), rid)
             else:
                 free = [tag for tag in range(256) if tag not in self.traffic.tags[port]]
-                tlp = make_mrd(UR_ADDRESS * self.rng.randint(1, 1000) + self.rng.randrange(0, 1 << 20, 4),
-                               4 * self.rng.randint(1, 64), rid, self.rng.choice(free))
+                length = 4 * self.rng.randint(1, 64)
+                tlp = make_mrd(page + self.rng.randrange(0, 0x1000 - length + 1, 4), length, rid, self.rng.choice(free))
             link.send(tlp)
             await self.wait_for(link.idle, 3000, "unsupported request taken")
 
@@ -329,12 +335,13 @@ class Faults:
         link = env.links[port]
         what = "credits withheld"
         self.stats.errors[what] += 1
-        # A held AW or AR of the port also raises a host stall
-        must = bits(cfg.ERR_TX_STALL)
-        may = bits(cfg.ERR_HOST_STALL)
+        # A held AW, AR or W of the port also raises a host stall, and whichever comes first contains the port
+        stalls = bits(cfg.ERR_TX_STALL, cfg.ERR_HOST_STALL)
         if self.contains(port, cfg.ERR_TX_STALL):
             self.relax(port)
         link.credit_hold = True
+        sent = len(link.tx_log)
+        self.env.log.info("%s: partner credits %s, limits %s", what, link.credit_init, link.limit)
         tasks = []
         for index in range(6):
             offset = self.rng.randrange(0, HOST_REGION // 2, 64)
@@ -342,16 +349,26 @@ class Faults:
             mask = [(byte // 4) % 2 == 0 for byte in range(256)]
             tasks.append(env.host.start_write(env.host_address(port, index % 2, offset + HOST_REGION), data,
                                               awid=self.next_id(), mask=mask))
-        hold = (self.config(port).cto_us + 4) * TICK
-        await env.cycles(hold)
+        # The posted queue head waits from the last MemWr that the remaining credits allowed
+        last = -1
+        for _ in range(20):
+            posted = sum(1 for record in link.tx_log[sent:] if is_mwr(record.tlp))
+            if posted == last:
+                break
+            last = posted
+            await env.cycles(200)
+        await env.cycles((self.config(port).cto_us + 3) * TICK)
+        self.env.log.info("%s: %d TLPs sent during the hold, last at %s, writes done %s", what,
+                          len(link.tx_log) - sent, link.tx_log[-1].eop_cycle if link.tx_log else None,
+                          [task.done() for task in tasks])
         link.credit_hold = False
         await self.wait_for(lambda: all(task.done() for task in tasks), 20000, f"{what}: writes answered")
         if self.board.relaxed[port]:
             if await self.contained(port, what, timeout=400):
                 self.stats.errors[f"{what}, port contained"] += 1
-            await self.recover(port, must, may, what)
+            await self.recover(port, 0, 0, what, any_of=stalls)
         else:
-            await self.settle_exact(port, must, may, what)
+            await self.settle_exact(port, bits(cfg.ERR_TX_STALL), bits(cfg.ERR_HOST_STALL), what)
 
     async def link_down(self, port):
         """Surprise link down in mid-traffic; the port comes back without software, or after a release."""
