@@ -381,7 +381,7 @@ class Faults:
         await env.cycles(self.rng.randint(0, 300))
         await self.recover(port, bits(cfg.ERR_LINK_DOWN), 0, what)
 
-    async def reset(self, modes):
+    async def reset(self, modes, low=None):
         """rst_n in mid-traffic from both directions, then both ports programmed again."""
         env = self.env
         dut = env.dut
@@ -392,7 +392,7 @@ class Faults:
             traffic.paused[port] = True
         traffic.local_enabled = False
         dut.rst_n.value = 0
-        low = self.rng.randint(1, 10)
+        low = self.rng.randint(1, 10) if low is None else low
         self.stats.notes.append(f"rst_n low for {low} cycles from cycle {now()}")
         await env.cycles(low)
         self.board.reset_all()

@@ -20,6 +20,7 @@ from .rand_support import (
 SEEDS = {
     "random_traffic": [1, 2, 3, 4, 5, 6, 7, 8],
     "random_errors": [1, 2, 3, 4, 5, 6, 7, 8],
+    "reset_pulses_under_traffic": [1, 2, 3, 4],
 }
 
 # The device behind a port takes its bus number from the first Type 0 request it sees
@@ -36,6 +37,7 @@ FAULTS = (
     "unsupported_request", "error_message", "malformed_request", "credits_withheld", "link_down", "reset",
 )
 LONG_FAULTS = ("completion_timeout", "credits_withheld")
+RESET_PULSES = 4
 
 
 # =============================================================================
@@ -189,3 +191,35 @@ async def random_errors(dut):
     check_vendor_reads(env, traffic)
     await env.finish()
 
+
+
+# =============================================================================
+# rst_n pulses of one cycle and longer
+# =============================================================================
+@cocotb.test()
+async def reset_pulses_under_traffic(dut):
+    """rst_n in mid-traffic, alternately for one cycle and for several, with both ports checked after each."""
+    env = Env(dut)
+    rng = env.rng
+    stats = Stats()
+    traffic = Traffic(env, stats)
+    intx = IntxChecker(env, stats)
+    faults = Faults(env, traffic, intx, stats)
+    fill_devices(env)
+
+    modes = await start_phase(env, traffic, stats, intx, 0, cto_choices=ERROR_CTO_CHOICES, finite_posted=True)
+    traffic.start()
+    for index in range(RESET_PULSES):
+        await env.cycles(rng.randint(600, 1500))
+        low = 1 if index % 2 == 0 else rng.randint(2, 10)
+        env.log.info("rst_n low for %d cycles at cycle %d", low, now())
+        await faults.reset(modes, low)
+    await env.cycles(rng.randint(500, 1500))
+    await end_phase(env, traffic, "after the resets")
+    intx.final()
+
+    stats.collect(env)
+    stats.report(env.log, "reset_pulses_under_traffic")
+    check_device_memory(env)
+    check_vendor_reads(env, traffic)
+    await env.finish()
