@@ -41,9 +41,6 @@ for file_list in FILE_LISTS:
 
 # Tests that fail because of a listed known issue of the design
 KNOWN_ISSUES = {
-    "random_traffic": "seed 5: regs checker a_cto_range fails at time 0 from random initial state",
-    "random_errors": "seed 5: regs checker a_cto_range fails at time 0 from random initial state",
-    "reset_pulses_under_traffic": "a_intx_fence fails in the first cycle after a one-cycle rst_n under traffic",
 }
 
 
