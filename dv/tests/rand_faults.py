@@ -3,14 +3,13 @@
 # Faults injected into random traffic and the port recovery
 # =============================================================================
 
-import cocotb
 from cocotb.triggers import RisingEdge
 
 from model import config as cfg
 from model.config import RegisterModel
 from tb.common import now
 from tb.tlp import (
-    is_mwr, MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, Tlp, TlpType, make_mrd, make_mwr,
+    MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, Tlp, TlpType, is_mwr, make_mrd, make_mwr,
 )
 
 from .rand_support import HOST_REGION, PORT_AREA, endpoint_regions

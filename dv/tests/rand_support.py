@@ -12,9 +12,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi.constants import AxiBurstType
 
 from model import config as cfg
-from model.rc_model import ROUTE_PORT
 from tb.common import now
-from tb.env import BAR32, BAR64, BAR_SIZE, DOORBELL, ECAM_HOST, SYSTEM_MEMORY
+from tb.env import BAR32, BAR64, DOORBELL, ECAM_HOST, SYSTEM_MEMORY
 from tb.link import CREDIT_NAMES
 from tb.tlp import (
     MSG_ASSERT_INTA, MSG_DEASSERT_INTA, ROUTE_LOCAL, MessageTlp, PcieId, Tlp, is_cpl, is_mrd, is_mwr, make_mrd,
