@@ -9,7 +9,8 @@ from model import config as cfg
 from model.config import RegisterModel
 from tb.common import now
 from tb.tlp import (
-    MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, Tlp, TlpType, is_mwr, make_mrd, make_mwr,
+    MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, PcieId, Tlp, TlpType, is_mwr, make_mrd,
+    make_mwr,
 )
 
 from .rand_support import HOST_REGION, PORT_AREA, endpoint_regions
@@ -198,8 +199,10 @@ class Faults:
         async def inject():
             cpl = Tlp()
             cpl.fmt_type = TlpType.CPL_DATA
-            cpl.requester_id = self.config(port).req_id if self.rng.random() < 0.5 else 0x0BAD
-            cpl.tag = self.rng.randint(32, 255) if cpl.requester_id != 0x0BAD else self.rng.randrange(32)
+            # Either the port's own ID with a tag above 31, or an ID that is not the port's
+            own = self.rng.random() < 0.5
+            cpl.requester_id = PcieId.from_int(self.config(port).req_id if own else 0x0BAD)
+            cpl.tag = self.rng.randint(32, 255) if own else self.rng.randrange(32)
             cpl.completer_id = link.endpoint.pcie_id
             cpl.byte_count = 8
             cpl.lower_address = 0
