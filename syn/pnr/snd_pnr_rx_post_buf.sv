@@ -5,8 +5,11 @@
 
 module snd_pnr_rx_post_buf
   import snd_pkg::*;
-  import snd_rx_pkg::*;
-(
+#(
+    localparam int HALF_W = $clog2(PRX_HALVES),
+    localparam int PH_W   = $clog2(PRX_HDRS) + 1,
+    localparam int PD_W   = HALF_W + 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -19,14 +22,14 @@ module snd_pnr_rx_post_buf
     // Release of a checked TLP
     input  logic                  push,
     input  logic [ TLP_HDR_W-1:0] push_hdr,
-    input  logic [ PD_USED_W-1:0] push_halves,
+    input  logic [      PD_W-1:0] push_halves,
     output logic [PRX_HALF_W-1:0] next_base,
 
     // Occupancy and freed credits
-    output logic [PH_USED_W-1:0] ph_used,
-    output logic [PD_USED_W-1:0] pd_used,
-    output logic                 free,
-    output logic [PD_USED_W-1:0] free_halves,
+    output logic [PH_W-1:0] ph_used,
+    output logic [PD_W-1:0] pd_used,
+    output logic            free,
+    output logic [PD_W-1:0] free_halves,
 
     // Posted requests and their payload
     output logic                  post_valid,
