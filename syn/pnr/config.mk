@@ -49,6 +49,13 @@ export VERILOG_FILES  += $(wildcard $(PNR_DIR)/snd_pnr_*.sv)
 export CORE_MARGIN = 20
 export PDN_TCL     = $(PNR_DIR)/pdn.tcl
 
+# The containment unit has about 2,450 pins for 3,000 cells, so its die is
+# sized by its perimeter rather than by its cell area.
+PNR_UTIL_cont = 12
+ifneq ($(PNR_UTIL_$(UNIT)),)
+  export CORE_UTILIZATION = $(PNR_UTIL_$(UNIT))
+endif
+
 PNR_MACRO := $(word 2,$(UNIT_ROW))
 ifneq ($(PNR_MACRO),)
   # Macros in two rows facing a standard-cell band: the top row keeps its
