@@ -34,6 +34,7 @@ DRC_DETAIL = (
     re.compile(r"^\s+bbox = \( .* \) on Layer \S+$"),
     re.compile(r"^\s*$"),
 )
+ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 
 
@@ -88,6 +89,15 @@ def count_drc(path):
     return count
 
 
+def route_log_violations(path):
+    if not path.is_file():
+        raise CheckError(f"missing {path.name}")
+    counts = ROUTE_VIOLATIONS.findall(path.read_text(errors="replace"))
+    if not counts:
+        raise CheckError(f"{path.name}: no violation count")
+    return int(counts[-1])
+
+
 def runtime_minutes(log_dir):
     total = 0.0
     for log in sorted(log_dir.glob("*.log")):
@@ -106,6 +116,9 @@ def check_unit(work, unit):
     logs = base / "logs" / PLATFORM / unit / "base"
     values, corners = read_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
+    logged = route_log_violations(logs / "5_2_route.log")
+    if logged != drc:
+        raise CheckError(f"5_route_drc.rpt holds {drc} violations, 5_2_route.log ends with {logged}")
 
     faults = []
     if values["unrouted"] > 0:
