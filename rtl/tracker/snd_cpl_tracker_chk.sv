@@ -173,19 +173,14 @@ module snd_cpl_tracker_chk
   a_values_kept :
   assert property (@(posedge clk) disable iff (!rst_n) ones(held) + int'(free_count) == TAGS);
 
-  // Each allocation is ended by its final release or by a flush. Verilator
-  // names its internal counter for s_eventually alike in every generate
-  // scope, so the hidden-name warning is waived here.
-  /* verilator lint_off VARHIDDEN */
-  for (genvar t = 0; t < TAGS; t++) begin : g_tag
-    localparam logic [TAG_W-1:0] VALUE = TAG_W'(t);
-
+  // Each allocation is ended by its final release or by a flush. The open
+  // set is checked at the end of simulation instead of with s_eventually,
+  // because Verilator keeps an s_eventually attempt waiting across reset.
+  final begin
     a_alloc_ends :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_fire && (alloc_tag == VALUE) |=>
-        s_eventually ((sel_last && (sel_tag == VALUE)) || flush));
+    assert (!rst_n || (shadow == '0))
+    else $error("tags %h allocated and never ended", shadow);
   end
-  /* verilator lint_on VARHIDDEN */
 
   // Free list in slot order, each free value on it once and none held
   localparam int TAG_BITS = $clog2(TAGS);
