@@ -194,6 +194,13 @@ def launch(module, testcase, seed):
 def verdict(module, testcase, seed):
     directory = run_dir(module, testcase, seed)
     results = directory / "results.xml"
+    log = directory / "sim.log"
+    if not log.exists():
+        return False, "no simulation log"
+    # Assertions and final blocks can report after cocotb has written its results
+    for line in log.read_text(errors="replace").splitlines():
+        if "%Error" in line or "%Warning" in line or "Assertion failed" in line:
+            return False, line.strip()
     if not results.exists():
         return False, "no results file (simulation did not finish)"
     root = ElementTree.parse(results).getroot()
