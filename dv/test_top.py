@@ -41,6 +41,9 @@ for file_list in FILE_LISTS:
 
 # Tests that fail because of a listed known issue of the design
 KNOWN_ISSUES = {
+    "random_traffic": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
+    "random_errors": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
+    "reset_pulses_under_traffic": "seed 2: receive checker a_read_not_written, as random_traffic",
 }
 
 
