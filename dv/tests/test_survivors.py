@@ -1,13 +1,13 @@
 # =============================================================================
 # test_survivors.py
-# Message routing, link release order and read retirement
+# Message routing, release order, read retirement, buffer reuse
 # =============================================================================
 
 import cocotb
 
 from model import config as cfg
 from tb.common import now
-from tb.env import Env
+from tb.env import SYSTEM_MEMORY, Env
 from tb.tlp import MSG_ASSERT_INTA, MSG_DEASSERT_INTA, MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, make_mwr
 
 from .cont_support import HeldCompleter, detach_scoreboard, fill_region, settle
@@ -21,6 +21,7 @@ SEEDS = {
     "message_routing": [1],
     "release_order": [1],
     "read_retire_patterns": [1, 2],
+    "posted_buffer_reuse": [1],
 }
 
 AREA = 0x00_2000_0000 + 0x100000
@@ -292,3 +293,26 @@ async def read_retire_patterns(dut):
     for target in range(2):
         await expect_errors(env, target, [], what="after the reads")
     env.checker.final(minimum_checks=200)
+
+
+# =============================================================================
+# Posted RX buffers of both ports refilled under a slow W channel
+# =============================================================================
+@cocotb.test()
+async def posted_buffer_reuse(dut):
+    """Both posted buffers stay full behind a slow W channel; every payload reaches memory intact."""
+    env = Env(dut)
+    rng = env.rng
+    env.memory.w_pacer.busy = 0.75
+    env.memory.w_pacer.burst = 6
+    env.memory.b_delay = (1, 40)
+    await env.start(ctrl=(0x5, 0x5))
+
+    # Same sizes on both ports, so that their ring entries advance in step
+    for index in range(48):
+        length = 64 if index % 4 else rng.choice((8, 24, 40))
+        for port in range(2):
+            address = SYSTEM_MEMORY + 0x40000 * (port + 1) + 0x100 * index
+            data = bytes(rng.getrandbits(8) for _ in range(4 * length))
+            env.links[port].send(make_mwr(address, data, env.device_id(port)))
+    await env.finish()
