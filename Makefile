@@ -85,10 +85,13 @@ synth:
 # -----------------------------------------------------------------------------
 # Mutation run, one-line faults from dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
+# Four mutants at a time, each in its own copy with its own Verilator build
+MUT_JOBS ?= 4
+
 .PHONY: mutants
 
 mutants:
-	dv/mutants/run.sh
+	MUT_JOBS=$(MUT_JOBS) MUT_WORK=$(abspath $(BUILD))/mut dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # SymbiYosys proofs

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run.sh
-# Run every mutant of mutants.tsv against its test
+# Run every mutant of mutants.tsv against its test or proof
 # =============================================================================
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -9,28 +9,67 @@ cd "$(dirname "$0")/../.."
 export ROOT=$PWD
 export TABLE=${MUT_TABLE:-dv/mutants/mutants.tsv}
 export WORK=${MUT_WORK:-$ROOT/build/mut}
-export WALL=${MUT_WALL:-1200}
+export WALL=${MUT_WALL:-900}
+export REACH=${MUT_REACH:-300}
 JOBS=${MUT_JOBS:-4}
+WAIVERS_MAX=2
+
+# Every copy compiles the same Verilator output except around its edit, so a
+# compiler cache shared by the copies saves most of each build.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$WORK/ccache}
+  export CCACHE_BASEDIR=$WORK
+  export CCACHE_NOHASHDIR=true
+  export CCACHE_SLOPPINESS=include_file_mtime,include_file_ctime,time_macros
+  # A precompiled header differs from copy to copy and would miss on every file
+  export MAKEFLAGS="VK_PCH_I_FAST= VK_PCH_I_SLOW="
+else
+  echo "run.sh: no ccache, every copy builds from scratch"
+fi
+
+# -----------------------------------------------------------------------------
+# Line of a row on the current RTL
+# -----------------------------------------------------------------------------
+# The recorded line number is a hint. The old text is searched for within REACH
+# lines of it, nearest first, because other edits move lines.
+locate() {
+  local file=$1 line=$2 old=$3
+  [[ -f $ROOT/$file ]] || return 1
+  awk -v want="$old" -v line="$line" -v reach="$REACH" '
+    {
+      text = $0
+      sub(/^ +/, "", text)
+      if (text == want) {
+        distance = FNR - line
+        if (distance < 0) distance = -distance
+        if (distance <= reach && (best == "" || distance < best_distance)) {
+          best = FNR
+          best_distance = distance
+        }
+      }
+    }
+    END { if (best == "") exit 1; print best }' "$ROOT/$file"
+}
 
 # -----------------------------------------------------------------------------
 # Copy of the tree with one line replaced and a cycle watchdog bound in
 # -----------------------------------------------------------------------------
-# The watchdog is appended to the edited file of the copy, because that file is
-# compiled by every test that can catch the edit.
+# The watchdog goes into a file that the test compiles: the edited file for a
+# mutant, the bench or top file for a baseline.
 make_copy() {
-  local dir=$1 file=$2 line=$3 old=$4 new=$5 top=$6 limit=$7 text
+  local dir=$1 file=$2 line=$3 new=$4 watch_file=$5 top=$6 limit=$7 text
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$ROOT/rtl" "$ROOT/dv" "$ROOT/sw" "$dir/"
-  text=$(sed -n "${line}p" "$dir/$file")
-  if [[ $(sed 's/^ *//' <<< "$text") != "$old" ]]; then
-    return 1
-  fi
-  if [[ $new != "$old" ]]; then
+  rm -rf "$dir/dv/mutants"
+  if [[ -n $file ]]; then
+    text=$(sed -n "${line}p" "$ROOT/$file")
     awk -v line="$line" -v text="${text%%[! ]*}$new" 'FNR == line { print text; next } { print }' \
       "$ROOT/$file" > "$dir/$file"
   fi
-  cat >> "$dir/$file" <<EOF
+  [[ -n $top ]] || return 0
+  cat >> "$dir/$watch_file" <<EOF
 
 module snd_mutant_watchdog (
   input logic clk
@@ -47,7 +86,7 @@ bind ${top} snd_mutant_watchdog u_mutant_watchdog (.clk(clk));
 EOF
 }
 
-# Top-level module of a test
+# Top-level module and a file it compiles, per test
 test_top() {
   local kind name
   IFS=: read -r kind name _ <<< "$1"
@@ -58,38 +97,78 @@ test_top() {
   fi
 }
 
+bench_file() {
+  local kind name top
+  IFS=: read -r kind name _ <<< "$1"
+  if [[ $kind == top ]]; then
+    echo rtl/top/snd_rc_top.sv
+  else
+    top=$(test_top "$1")
+    grep -l "^module $top\b" "$ROOT"/dv/unit/"$name"/*.sv | head -1 | sed "s|^$ROOT/||"
+  fi
+}
+
 # -----------------------------------------------------------------------------
 # One test in one copy: passed, failed, watchdog, build-error or timeout
 # -----------------------------------------------------------------------------
-run_test() {
-  local dir=$1 test=$2 kind module testcase seed status results
-  IFS=: read -r kind module testcase seed <<< "$test"
+# The wall-clock limit covers the build and the simulation each. A top-level
+# copy is built once, so that several tests can run in it side by side.
+build_top() {
+  local dir=$1 status
+  (cd "$dir" && timeout "$WALL" python3 dv/test_top.py --build > build.log 2>&1)
+  status=$?
+  if (( status == 124 )); then
+    echo timeout
+  elif (( status != 0 )); then
+    echo build-error
+  else
+    echo built
+  fi
+}
+
+# Log files of one test in one copy
+test_logs() {
+  local dir=$1 kind module testcase seed
+  IFS=: read -r kind module testcase seed <<< "$2"
   if [[ $kind == top ]]; then
-    (cd "$dir" && timeout "$WALL" python3 dv/test_top.py --build > run.log 2>&1)
-    status=$?
-    if (( status == 0 )); then
-      (cd "$dir" && timeout "$WALL" python3 dv/test_top.py --sim "$module" "$testcase" "$seed" >> run.log 2>&1)
-      status=$?
-    elif (( status != 124 )); then
-      echo build-error
-      return
+    echo "$dir/build/dv/runs/$module.$testcase.s$seed.log $dir/build/dv/runs/$module.$testcase.s$seed"
+  else
+    echo "$dir/run.log $dir/build"
+  fi
+}
+
+run_test() {
+  local dir=$1 test=$2 build=${3:-build} kind module testcase seed status results logs state
+  IFS=: read -r kind module testcase seed <<< "$test"
+  logs=$(test_logs "$dir" "$test")
+  if [[ $kind == top ]]; then
+    if [[ $build == build ]]; then
+      state=$(build_top "$dir")
+      [[ $state == built ]] || { echo "$state"; return; }
     fi
+    mkdir -p "$dir/build/dv/runs"
+    (cd "$dir" && timeout "$WALL" python3 dv/test_top.py --sim "$module" "$testcase" "$seed" \
+      > "${logs%% *}" 2>&1)
+    status=$?
+    results=$(ls "$dir/build/dv/runs/$module.$testcase.s$seed/results.xml" 2>/dev/null)
   else
     (cd "$dir" && COCOTB_TEST_FILTER="\\.${testcase}\$" timeout "$WALL" \
       python3 -m pytest -q -s -p no:cacheprovider "dv/unit/$module" > run.log 2>&1)
     status=$?
+    results=$(find "$dir/build" -name '*result*.xml' 2>/dev/null)
   fi
   if (( status == 124 )); then
     echo timeout
     return
   fi
-  if grep -rqs --include="*.log" "mutant watchdog: stopped" "$dir/run.log" "$dir/build"; then
+  # shellcheck disable=SC2086
+  if grep -rqs --include="*.log" "mutant watchdog: stopped" $logs; then
     echo watchdog
     return
   fi
-  results=$(find "$dir/build" -name '*result*.xml' 2>/dev/null)
   if [[ -z $results ]]; then
-    if grep -qs '%Error' "$dir/run.log" || ! grep -qs 'COCOTB\|cocotb' "$dir/run.log"; then
+    # A unit bench builds inside pytest, so a missing result there may be a build error
+    if [[ $kind == unit ]] && { grep -qs '%Error' "$dir/run.log" || ! grep -qs 'cocotb' "$dir/run.log"; }; then
       echo build-error
     else
       echo failed
@@ -109,65 +188,125 @@ EOF
 
 # Cycles used by a passing run
 cycles_of() {
-  grep -rhos --include="*.log" "mutant watchdog: [0-9]* cycles" "$1/run.log" "$1/build" | awk '{ if ($3 > max) max = $3 } END { print max + 0 }'
+  # shellcheck disable=SC2046
+  grep -rhos --include="*.log" "mutant watchdog: [0-9]* cycles" $(test_logs "$1" "$2") |
+    awk '{ if ($3 > max) max = $3 } END { print max + 0 }'
 }
 
 # -----------------------------------------------------------------------------
-# Baseline of one test on the unmutated tree, then one mutant
+# Baseline of one test on the unmutated tree
 # -----------------------------------------------------------------------------
+# Every named test must pass on the unmutated design before its mutants count.
+# Top-level tests share one build, each unit test gets its own copy.
 baseline() {
-  local test=$1 file=$2 dir tag state
+  local test=$1 dir tag state
   tag=$(tr ':/' '__' <<< "$test")
-  dir=$WORK/base/$tag
-  make_copy "$dir" "$file" 1 "$(sed -n '1s/^ *//p' "$ROOT/$file")" "$(sed -n '1s/^ *//p' "$ROOT/$file")" \
-    "$(test_top "$test")" 2000000000
-  state=$(run_test "$dir" "$test")
+  if [[ $test == top:* ]]; then
+    dir=$WORK/base/top
+    state=$(cat "$WORK/base/top.state")
+    [[ $state == built ]] && state=$(run_test "$dir" "$test" skip)
+  else
+    dir=$WORK/base/$tag
+    make_copy "$dir" "" 0 "" "$(bench_file "$test")" "$(test_top "$test")" 2000000000
+    state=$(run_test "$dir" "$test")
+  fi
   if [[ $state == passed ]]; then
-    echo "$(cycles_of "$dir")" > "$WORK/base/$tag.cycles"
+    cycles_of "$dir" "$test" > "$WORK/base/$tag.cycles"
   else
     echo "baseline $state" > "$WORK/base/$tag.cycles"
   fi
+  printf 'baseline\t%s\t%s\n' "$test" "$state"
 }
 
+# -----------------------------------------------------------------------------
+# One row: killed, killed by the watchdog, proved, waived or a failure
+# -----------------------------------------------------------------------------
 mutant() {
-  local id unit class file line operator old new test dir tag base state
-  IFS=$'\t' read -r id unit class file line operator old new test <<< "$1"
+  local id unit class file line operator old new test note dir tag base state where found
+  IFS=$'\t' read -r id unit class file line operator old new test note <<< "$1"
   dir=$WORK/$id
-  tag=$(tr ':/' '__' <<< "$test")
-  base=$(cat "$WORK/base/$tag.cycles")
-  if [[ $base == baseline* ]]; then
-    state="no-baseline ($base)"
-  elif ! make_copy "$dir" "$file" "$line" "$old" "$new" "$(test_top "$test")" $((base * 4 + 20000)); then
-    state=line-gone
+  where="$file:$line"
+  if ! found=$(locate "$file" "$line" "$old"); then
+    state="line-gone (old text not found within $REACH lines of $where)"
   else
-    state=$(run_test "$dir" "$test")
-    case $state in
-      failed)   state=killed ;;
-      watchdog) state="killed (cycle watchdog)" ;;
-      passed)   state=survived ;;
+    [[ $found == "$line" ]] || where="$file:$found (moved from $line)"
+    case $test in
+      proof:*)
+        if dv/mutants/prove.sh "${test#proof:}" "$dir" "$file" "$found" "$new" > "$WORK/$id.proof.log" 2>&1; then
+          state="proved equivalent"
+        else
+          state="not proved ($(tail -1 "$WORK/$id.proof.log"))"
+        fi
+        ;;
+      waived)
+        make_copy "$dir" "$file" "$found" "$new" "" "" 0
+        if (cd "$dir" && verilator --lint-only --timing -f rtl/snd_rc.f -f rtl/snd_rc_chk.f \
+          --top-module snd_rc_top > lint.log 2>&1); then
+          state="waived"
+        else
+          state=build-error
+        fi
+        ;;
+      *)
+        tag=$(tr ':/' '__' <<< "$test")
+        base=$(cat "$WORK/base/$tag.cycles")
+        if [[ $base == baseline* ]]; then
+          state="no-baseline ($base)"
+        else
+          make_copy "$dir" "$file" "$found" "$new" "$file" "$(test_top "$test")" $((base * 4 + 20000))
+          state=$(run_test "$dir" "$test")
+          case $state in
+            failed)   state=killed ;;
+            watchdog) state="killed (cycle watchdog)" ;;
+            passed)   state=survived ;;
+          esac
+        fi
+        ;;
     esac
   fi
   echo "$state" > "$WORK/$id.state"
-  printf '%s\t%s\t%s:%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$test" "$state"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$where" "$test" "$state"
 }
-export -f make_copy test_top run_test cycles_of baseline mutant
+export -f locate make_copy test_top bench_file build_top test_logs run_test cycles_of baseline mutant
 
 # -----------------------------------------------------------------------------
 # Rows, optionally limited to the ids given
 # -----------------------------------------------------------------------------
+start=$SECONDS
 mkdir -p "$WORK/base"
 rows=$(grep -v '^#' "$TABLE" | tail -n +2)
 if (( $# > 0 )); then
   rows=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<< "$rows")
 fi
 
-awk -F'\t' '!seen[$9]++ { print $9, $4 }' <<< "$rows" |
-  xargs -P "$JOBS" -n 2 bash -c 'baseline "$1" "$2"' _
+# Table rules
+problems=0
+waived=$(awk -F'\t' '$9 == "waived"' <<< "$rows" | wc -l)
+if (( waived > WAIVERS_MAX )); then
+  echo "run.sh: $waived waived rows, at most $WAIVERS_MAX allowed" >&2
+  problems=1
+fi
+if awk -F'\t' '$9 == "waived" && $10 == "" { exit 1 }' <<< "$rows"; then :; else
+  echo "run.sh: a waived row has no reason" >&2
+  problems=1
+fi
 
-xargs -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$rows" > "$WORK/summary.tsv"
+# Baselines, then rows, both in parallel
+if grep -q $'\ttop:' <<< "$rows"; then
+  make_copy "$WORK/base/top" "" 0 "" rtl/top/snd_rc_top.sv snd_rc_top 2000000000
+  build_top "$WORK/base/top" > "$WORK/base/top.state"
+fi
+awk -F'\t' '$9 ~ /^(top|unit):/ && !seen[$9]++ { print $9 }' <<< "$rows" |
+  xargs -r -P "$JOBS" -n 1 bash -c 'baseline "$1"' _ > "$WORK/baseline.tsv"
+sort "$WORK/baseline.tsv"
+
+xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$rows" > "$WORK/summary.tsv"
 
 sort "$WORK/summary.tsv"
-passed=$(awk -F'\t' '$5 ~ /^killed/' "$WORK/summary.tsv" | wc -l)
+awk -F'\t' '$5 ~ /^(build-error|line-gone)/ { print "run.sh: " $1 " does not build or its line is gone, so it leaves the table" }' \
+  "$WORK/summary.tsv"
+good=$(awk -F'\t' '$5 ~ /^(killed|proved equivalent$|waived$)/' "$WORK/summary.tsv" | wc -l)
 total=$(wc -l < "$WORK/summary.tsv")
-echo "$passed passed, $((total - passed)) failed"
-(( passed == total ))
+expected=$(grep -c . <<< "$rows")
+echo "$good of $total rows killed, proved or waived ($waived waived), $(( SECONDS - start )) s"
+(( problems == 0 && good == total && total == expected ))
