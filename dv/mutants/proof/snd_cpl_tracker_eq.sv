@@ -1,0 +1,220 @@
+// =============================================================================
+// snd_cpl_tracker_eq.sv
+// Equivalence miter of the tracker and a mutant copy
+// =============================================================================
+
+module snd_cpl_tracker_eq
+  import snd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Modes and port state
+    input logic [      15:0] req_id,
+    input logic              rcb_128,
+    input logic              crs_vis,
+    input logic [CTO_W-1:0]  cto_us,
+    input logic              tick,
+    input logic              link_up,
+    input logic              active,
+    input logic              flush,
+
+    // Allocation and ring read
+    input logic                   alloc_valid,
+    input logic                   alloc_cfg,
+    input logic                   alloc_write,
+    input logic                   alloc_vid,
+    input logic [   RT_IDX_W-1:0] alloc_entry,
+    input logic [RING_LINE_W-1:0] alloc_line,
+    input logic [MRD_BYTES_W-1:0] alloc_bytes,
+    input logic [            6:0] alloc_lower,
+    input logic                   ring_rd_en,
+    input logic [RING_LINE_W-1:0] ring_rd_line,
+
+    // Checked completions
+    input logic                  rxc_valid,
+    input logic                  rxc_sop,
+    input logic                  rxc_eop,
+    input logic [ TLP_HDR_W-1:0] rxc_hdr,
+    input logic [TLP_DATA_W-1:0] rxc_data,
+    input logic [TLP_KEEP_W-1:0] rxc_keep,
+    input logic                  rxc_bad,
+    input logic                  rxc_poison,
+    input logic [     SEQ_W-1:0] rxc_stamp,
+    input logic                  rxc_no_wait,
+    input logic                  rxc_busy,
+
+    // Timer start and fence
+    input logic             txnp_valid,
+    input logic [TAG_W-1:0] txnp_tag,
+    input logic [SEQ_W-1:0] retired
+);
+
+  localparam int PORT = 0;
+
+  // ===========================================================================
+  // Shared inputs
+  // ===========================================================================
+  snd_cfg_if   cfg ();
+  snd_ctl_if   ctl ();
+  snd_rxc_if   rxc ();
+  snd_txnp_if  txnp ();
+  snd_fence_if fence ();
+
+  always_comb begin
+    cfg.port               = '0;
+    cfg.port[PORT].req_id  = req_id;
+    cfg.port[PORT].rcb     = rcb_128 ? RCB_128 : RCB_64;
+    cfg.port[PORT].crs_vis = crs_vis;
+    cfg.port[PORT].cto_us  = cto_us;
+    cfg.glb                = '0;
+    cfg.tick               = tick;
+  end
+
+  assign ctl.link_up     = link_up;
+  assign ctl.active      = active;
+  assign ctl.gate        = !active;
+  assign ctl.flush       = flush;
+
+  assign rxc.valid       = rxc_valid;
+  assign rxc.sop         = rxc_sop;
+  assign rxc.eop         = rxc_eop;
+  assign rxc.hdr         = rxc_hdr;
+  assign rxc.data        = rxc_data;
+  assign rxc.keep        = rxc_keep;
+  assign rxc.bad         = rxc_bad;
+  assign rxc.poison      = rxc_poison;
+  assign rxc.stamp       = rxc_stamp;
+  assign rxc.no_wait     = rxc_no_wait;
+  assign rxc.busy        = rxc_busy;
+
+  assign txnp.valid      = txnp_valid;
+  assign txnp.tag        = txnp_tag;
+  assign fence.retired   = retired;
+
+  // ===========================================================================
+  // Original and mutant
+  // ===========================================================================
+  snd_tag_if tag_gold ();
+  snd_tag_if tag_gate ();
+  snd_err_if err_gold ();
+  snd_err_if err_gate ();
+  logic      idle_gold;
+  logic      idle_gate;
+
+  assign tag_gold.alloc_valid  = alloc_valid;
+  assign tag_gold.alloc_cfg    = alloc_cfg;
+  assign tag_gold.alloc_write  = alloc_write;
+  assign tag_gold.alloc_vid    = alloc_vid;
+  assign tag_gold.alloc_entry  = alloc_entry;
+  assign tag_gold.alloc_line   = alloc_line;
+  assign tag_gold.alloc_bytes  = alloc_bytes;
+  assign tag_gold.alloc_lower  = alloc_lower;
+  assign tag_gold.ring_rd_en   = ring_rd_en;
+  assign tag_gold.ring_rd_line = ring_rd_line;
+
+  assign tag_gate.alloc_valid  = alloc_valid;
+  assign tag_gate.alloc_cfg    = alloc_cfg;
+  assign tag_gate.alloc_write  = alloc_write;
+  assign tag_gate.alloc_vid    = alloc_vid;
+  assign tag_gate.alloc_entry  = alloc_entry;
+  assign tag_gate.alloc_line   = alloc_line;
+  assign tag_gate.alloc_bytes  = alloc_bytes;
+  assign tag_gate.alloc_lower  = alloc_lower;
+  assign tag_gate.ring_rd_en   = ring_rd_en;
+  assign tag_gate.ring_rd_line = ring_rd_line;
+
+  snd_cpl_tracker #(
+      .PORT(PORT)
+  ) u_gold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .ctl  (ctl),
+      .tag  (tag_gold),
+      .rxc  (rxc),
+      .txnp (txnp),
+      .fence(fence),
+      .err  (err_gold),
+      .idle (idle_gold)
+  );
+
+  snd_cpl_tracker_mutant #(
+      .PORT(PORT)
+  ) u_gate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .ctl  (ctl),
+      .tag  (tag_gate),
+      .rxc  (rxc),
+      .txnp (txnp),
+      .fence(fence),
+      .err  (err_gate),
+      .idle (idle_gate)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // Reset first, then completion beats framed as the receive checker sends
+  // them, with busy covering every beat of an open completion.
+  logic started = 1'b0;
+  logic rxc_open;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    if (!rst_n) begin
+      rxc_open <= 1'b0;
+    end else if (rxc_valid) begin
+      rxc_open <= !rxc_eop;
+    end
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    if (rxc_valid) begin
+      assume (rxc_sop == !rxc_open);
+      assume (rxc_busy);
+    end
+    if (rxc_open) begin
+      assume (rxc_busy);
+    end
+  end
+
+  // ===========================================================================
+  // Equal outputs
+  // ===========================================================================
+  // The ring RAM is left out of both sides, so its write requests are compared
+  // in place of its read data. Data fields count only with their valid.
+  always_comb begin
+    if (started) begin
+      assert (tag_gold.alloc_ready == tag_gate.alloc_ready);
+      assert (tag_gold.alloc_tag == tag_gate.alloc_tag);
+      assert (tag_gold.rel_valid == tag_gate.rel_valid);
+      assert (tag_gold.rel_entry == tag_gate.rel_entry);
+      assert (tag_gold.rel_write == tag_gate.rel_write);
+      assert (tag_gold.rel_status == tag_gate.rel_status);
+      assert (tag_gold.rel_last == tag_gate.rel_last);
+      assert (tag_gold.rel_line == tag_gate.rel_line);
+      assert (tag_gold.rel_lines == tag_gate.rel_lines);
+      assert (tag_gold.busy == tag_gate.busy);
+      assert (err_gold.err == err_gate.err);
+      assert (err_gold.hdr_valid == err_gate.hdr_valid);
+      assert (idle_gold == idle_gate);
+      assert (u_gold.ring_wr_en == u_gate.ring_wr_en);
+      if (err_gold.hdr_valid) begin
+        assert (err_gold.hdr == err_gate.hdr);
+      end
+      if (u_gold.ring_wr_en) begin
+        assert (u_gold.ring_wr_line == u_gate.ring_wr_line);
+        assert (u_gold.ring_wr_rot == u_gate.ring_wr_rot);
+        assert (u_gold.ring_wr_keep == u_gate.ring_wr_keep);
+        assert (u_gold.ring_wr_data == u_gate.ring_wr_data);
+      end
+    end
+  end
+
+endmodule
