@@ -12,7 +12,7 @@ work=$2
 file=$3
 line=$4
 new=$5
-limit=${MUT_PROOF_LIMIT:-600}
+limit=${MUT_PROOF_LIMIT:-900}
 root=$PWD
 here=$root/dv/mutants/proof
 

@@ -247,7 +247,7 @@ mutant() {
           state=build-error
         fi
         ;;
-      *)
+      top:* | unit:*)
         tag=$(tr ':/' '__' <<< "$test")
         base=$(cat "$WORK/base/$tag.cycles")
         if [[ $base == baseline* ]]; then
@@ -262,6 +262,9 @@ mutant() {
           esac
         fi
         ;;
+      *)
+        state="unknown test ($test)"
+        ;;
     esac
   fi
   echo "$state" > "$WORK/$id.state"
@@ -274,14 +277,16 @@ export -f locate make_copy test_top bench_file build_top test_logs run_test cycl
 # -----------------------------------------------------------------------------
 start=$SECONDS
 mkdir -p "$WORK/base"
-rows=$(grep -v '^#' "$TABLE" | tail -n +2)
+rm -f "$WORK/proofs.tsv" "$WORK/summary.tsv" "$WORK/baseline.tsv"
+table=$(grep -v '^#' "$TABLE" | tail -n +2)
+rows=$table
 if (( $# > 0 )); then
   rows=$(awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<< "$rows")
 fi
 
 # Table rules
 problems=0
-waived=$(awk -F'\t' '$9 == "waived"' <<< "$rows" | wc -l)
+waived=$(awk -F'\t' '$9 == "waived"' <<< "$table" | wc -l)
 if (( waived > WAIVERS_MAX )); then
   echo "run.sh: $waived waived rows, at most $WAIVERS_MAX allowed" >&2
   problems=1
@@ -291,16 +296,24 @@ if awk -F'\t' '$9 == "waived" && $10 == "" { exit 1 }' <<< "$rows"; then :; else
   problems=1
 fi
 
-# Baselines, then rows, both in parallel
-if grep -q $'\ttop:' <<< "$rows"; then
+# Proofs need no baseline, so they run beside the baselines and the tests
+proofs=$(awk -F'\t' '$9 ~ /^proof:/' <<< "$rows")
+others=$(awk -F'\t' '$9 !~ /^proof:/' <<< "$rows")
+[[ -n $proofs ]] && xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$proofs" > "$WORK/proofs.tsv" &
+proof_pid=$!
+
+# Baselines, then the other rows, both in parallel
+if grep -q $'\ttop:' <<< "$others"; then
   make_copy "$WORK/base/top" "" 0 "" rtl/top/snd_rc_top.sv snd_rc_top 2000000000
   build_top "$WORK/base/top" > "$WORK/base/top.state"
 fi
-awk -F'\t' '$9 ~ /^(top|unit):/ && !seen[$9]++ { print $9 }' <<< "$rows" |
+awk -F'\t' '$9 ~ /^(top|unit):/ && !seen[$9]++ { print $9 }' <<< "$others" |
   xargs -r -P "$JOBS" -n 1 bash -c 'baseline "$1"' _ > "$WORK/baseline.tsv"
 sort "$WORK/baseline.tsv"
 
-xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$rows" > "$WORK/summary.tsv"
+xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$others" > "$WORK/summary.tsv"
+wait "$proof_pid"
+[[ -f $WORK/proofs.tsv ]] && cat "$WORK/proofs.tsv" >> "$WORK/summary.tsv"
 
 sort "$WORK/summary.tsv"
 awk -F'\t' '$5 ~ /^(build-error|line-gone)/ { print "run.sh: " $1 " does not build or its line is gone, so it leaves the table" }' \
