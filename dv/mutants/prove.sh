@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # =============================================================================
 # prove.sh
-# Sequential equivalence of one mutant with yosys-abc dprove
+# Sequential equivalence of one mutant by k-induction
 # =============================================================================
-# Usage: prove.sh HARNESS WORK FILE LINE NEW
+# Usage: prove.sh HARNESS WORK FILE LINE NEW CONTROL_LINE CONTROL_NEW
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -12,6 +12,8 @@ work=$2
 file=$3
 line=$4
 new=$5
+control_line=$6
+control_new=$7
 limit=${MUT_PROOF_LIMIT:-900}
 root=$PWD
 here=$root/dv/mutants/proof
@@ -28,9 +30,6 @@ case $harness in
       rtl/lib/snd_rr_arb.sv rtl/tracker/snd_cpl_free_list.sv dv/mutants/proof/snd_cpl_ring_stub.sv
       rtl/tracker/snd_cpl_tracker.sv)
     ;;
-  snd_host_rd_eq)
-    sources=(rtl/pkg/snd_pkg.sv rtl/host/snd_host_pkg.sv rtl/host/snd_host_rd.sv)
-    ;;
   *)
     echo "prove.sh: unknown harness $harness"
     exit 1
@@ -40,71 +39,65 @@ esac
 # -----------------------------------------------------------------------------
 # Mutant and control copies of the module
 # -----------------------------------------------------------------------------
-# The control copy comes out of reset with its first reset branch inverted. It
-# must be found different, which shows that the assumptions leave traces.
+# The control is another row of the same file that its test kills. A short BMC
+# must tell it apart from the original, which shows that the assumptions of
+# the harness leave traces to look at.
 rm -rf "$work"
 mkdir -p "$work"
-text=$(sed -n "${line}p" "$file")
-awk -v line="$line" -v text="${text%%[! ]*}$new" 'FNR == line { print text; next } { print }' "$file" |
-  sed "s/^module $module\$/module ${module}_mutant/" > "$work/mutant.sv"
-sed "s/^module $module\$/module ${module}_mutant/" "$file" |
-  awk '!done && /if \(!rst_n\) begin/ { sub(/if \(!rst_n\)/, "if (rst_n)"); done = 1 } { print }' \
-  > "$work/control.sv"
-if cmp -s "$file" <(sed "s/^module ${module}_mutant\$/module $module/" "$work/mutant.sv"); then
-  echo "prove.sh: the mutant copy equals the original"
-  exit 1
-fi
-if ! grep -q "^module ${module}_mutant\$" "$work/mutant.sv" || cmp -s "$work/mutant.sv" "$work/control.sv"; then
-  echo "prove.sh: no mutant or control copy of $module"
-  exit 1
-fi
-
-# -----------------------------------------------------------------------------
-# Miter AIGs of the mutant and the control
-# -----------------------------------------------------------------------------
+edit() {
+  local at=$1 text
+  text=$(sed -n "${at}p" "$file")
+  awk -v line="$at" -v text="${text%%[! ]*}$2" 'FNR == line { print text; next } { print }' "$file" |
+    sed "s/^module $module\$/module ${module}_mutant/"
+}
+edit "$line" "$new" > "$work/mutant.sv"
+edit "$control_line" "$control_new" > "$work/control.sv"
 for side in mutant control; do
-  cat > "$work/$side.ys" <<EOF
-read_slang -D FORMAL --top $harness ${sources[*]/#/$root/} $work/$side.sv $here/$harness.sv
-hierarchy -top $harness
-prep -top $harness
-flatten
-memory_map
-opt -fast
-async2sync
-techmap
-opt -fast
-dffunmap
-setundef -undriven -anyseq
-aigmap
-opt_clean
-write_aiger -zinit $work/$side.aig
-EOF
-  if ! TMPDIR=/tmp timeout "$limit" yosys -q -l "$work/$side.yosys.log" "$work/$side.ys" > /dev/null 2>&1; then
-    echo "prove.sh: yosys failed on the $side miter"
+  if cmp -s "$file" <(sed "s/^module ${module}_mutant\$/module $module/" "$work/$side.sv") ||
+    ! grep -q "^module ${module}_mutant\$" "$work/$side.sv"; then
+    echo "prove.sh: no $side copy of $module"
     exit 1
   fi
 done
 
 # -----------------------------------------------------------------------------
-# dprove: CEC, BMC, induction with signal correspondence, interpolation, PDR
+# Proof of the mutant, BMC of the control
 # -----------------------------------------------------------------------------
-verdict() {
-  TMPDIR=/tmp timeout "$limit" yosys-abc -c "read $work/$1.aig; fold; orpos; dprove -T $limit" \
-    > "$work/$1.abc.log" 2>&1
-  if grep -q 'Networks are equivalent' "$work/$1.abc.log"; then
-    echo equivalent
-  elif grep -q 'Networks are not equivalent' "$work/$1.abc.log"; then
-    echo different
-  else
-    echo undecided
-  fi
+# The mutant miter carries the harness's strengthening, the state both sides
+# share, and is proved by k-induction. The control miter compares outputs only.
+# Memories and other registers without reset start at zero on both sides.
+run_sby() {
+  local side=$1 mode=$2 depth=$3 defines=$4
+  cat > "$work/$side.sby" <<EOF
+[options]
+mode $mode
+depth $depth
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL $defines --top $harness ${sources[*]/#/$root/} $work/$side.sv $here/$harness.sv
+prep -top $harness
+memory_map
+opt_clean
+setundef -zero -init
+
+[files]
+EOF
+  TMPDIR=/tmp timeout "$limit" sby -f -d "$work/$side" "$work/$side.sby" > "$work/$side.log" 2>&1
+  awk '{ print $1; exit }' "$work/$side/status" 2>/dev/null
 }
 
-control=$(verdict control)
-if [[ $control != different ]]; then
-  echo "prove.sh: control copy $control, the harness shows nothing"
+run_sby control bmc 8 "" > "$work/control.status" &
+run_sby mutant prove 2 "-D SND_EQ_INDUCT" > "$work/mutant.status" &
+wait
+control=$(cat "$work/control.status")
+result=$(cat "$work/mutant.status")
+
+if [[ $control != FAIL ]]; then
+  echo "prove.sh: control copy not told apart (${control:-no result}), the harness shows nothing"
   exit 1
 fi
-result=$(verdict mutant)
-echo "prove.sh: $module line $line $result"
-[[ $result == equivalent ]]
+echo "prove.sh: $module line $line ${result:-no result}"
+[[ $result == PASS ]]

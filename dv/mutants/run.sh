@@ -223,6 +223,7 @@ baseline() {
 # -----------------------------------------------------------------------------
 mutant() {
   local id unit class file line operator old new test note dir tag base state where found
+  local harness control control_file control_line control_old control_new control_found
   IFS=$'\t' read -r id unit class file line operator old new test note <<< "$1"
   dir=$WORK/$id
   where="$file:$line"
@@ -232,7 +233,16 @@ mutant() {
     [[ $found == "$line" ]] || where="$file:$found (moved from $line)"
     case $test in
       proof:*)
-        if dv/mutants/prove.sh "${test#proof:}" "$dir" "$file" "$found" "$new" > "$WORK/$id.proof.log" 2>&1; then
+        # proof:HARNESS:CONTROL, where CONTROL is a killed row of the same file
+        IFS=: read -r _ harness control <<< "$test"
+        IFS=$'\t' read -r _ _ _ control_file control_line _ control_old control_new _ < \
+          <(grep -v '^#' "$TABLE" | awk -F'\t' -v id="$control" '$1 == id')
+        if [[ ${control_file:-} != "$file" ]]; then
+          state="no control row $control in $file"
+        elif ! control_found=$(locate "$file" "$control_line" "$control_old"); then
+          state="control row $control has no line"
+        elif dv/mutants/prove.sh "$harness" "$dir" "$file" "$found" "$new" "$control_found" "$control_new" \
+          > "$WORK/$id.proof.log" 2>&1; then
           state="proved equivalent"
         else
           state="not proved ($(tail -1 "$WORK/$id.proof.log"))"
@@ -311,7 +321,8 @@ awk -F'\t' '$9 ~ /^(top|unit):/ && !seen[$9]++ { print $9 }' <<< "$others" |
   xargs -r -P "$JOBS" -n 1 bash -c 'baseline "$1"' _ > "$WORK/baseline.tsv"
 sort "$WORK/baseline.tsv"
 
-xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$others" > "$WORK/summary.tsv"
+: > "$WORK/summary.tsv"
+[[ -n $others ]] && xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$others" > "$WORK/summary.tsv"
 wait "$proof_pid"
 [[ -f $WORK/proofs.tsv ]] && cat "$WORK/proofs.tsv" >> "$WORK/summary.tsv"
 

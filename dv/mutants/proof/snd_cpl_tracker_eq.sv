@@ -217,4 +217,72 @@ module snd_cpl_tracker_eq
     end
   end
 
+`ifdef SND_EQ_INDUCT
+  // ===========================================================================
+  // Induction strengthening
+  // ===========================================================================
+  // Both sides hold the same state, except the byte counts of a tag that is
+  // not live and the fields latched from the first beat of a completion that
+  // will not be accepted. Every register is listed, so a missing one fails
+  // the induction rather than weakening it.
+  always_comb begin
+    if (started) begin
+      assert (u_gold.tick_count == u_gate.tick_count);
+      assert (u_gold.inflight == u_gate.inflight);
+      assert (u_gold.live == u_gate.live);
+      assert (u_gold.timer_on == u_gate.timer_on);
+      assert (u_gold.quarantine == u_gate.quarantine);
+      assert (u_gold.flush_wait == u_gate.flush_wait);
+      assert (u_gold.pend == u_gate.pend);
+      assert (u_gold.pend_met == u_gate.pend_met);
+      assert (u_gold.pend_last == u_gate.pend_last);
+      assert (u_gold.inflight_count == u_gate.inflight_count);
+      assert (u_gold.is_cfg == u_gate.is_cfg);
+      assert (u_gold.is_write == u_gate.is_write);
+      assert (u_gold.is_vid == u_gate.is_vid);
+      for (int i = 0; i < NUM_TAG_VALUES; i++) begin
+        assert (u_gold.entry[i] == u_gate.entry[i]);
+        assert (u_gold.lower[i] == u_gate.lower[i]);
+        assert (u_gold.next_line[i] == u_gate.next_line[i]);
+        assert (u_gold.end_line[i] == u_gate.end_line[i]);
+        assert (u_gold.rel_from[i] == u_gate.rel_from[i]);
+        assert (u_gold.deadline[i] == u_gate.deadline[i]);
+        assert (u_gold.pend_status[i] == u_gate.pend_status[i]);
+        assert (u_gold.pend_stamp[i] == u_gate.pend_stamp[i]);
+        if (u_gold.live[i]) begin
+          assert (u_gold.remain[i] == u_gate.remain[i]);
+        end
+        assert (u_gold.u_free_list.slot[i] == u_gate.u_free_list.slot[i]);
+      end
+      assert (u_gold.u_free_list.rd_ptr == u_gate.u_free_list.rd_ptr);
+      assert (u_gold.u_free_list.wr_ptr == u_gate.u_free_list.wr_ptr);
+      assert (u_gold.u_free_list.count == u_gate.u_free_list.count);
+      assert (u_gold.u_free_list.held == u_gate.u_free_list.held);
+      assert (u_gold.u_rel_arb.last == u_gate.u_rel_arb.last);
+
+      assert (u_gold.cur_alive == u_gate.cur_alive);
+      assert (u_gold.cur_data_wr == u_gate.cur_data_wr);
+      assert (u_gold.cur_tag == u_gate.cur_tag);
+      assert (u_gold.cur_hdr == u_gate.cur_hdr);
+      assert (u_gold.cur_finish == u_gate.cur_finish);
+      assert (u_gold.cur_status == u_gate.cur_status);
+      assert (u_gold.cur_next_line == u_gate.cur_next_line);
+      assert (u_gold.cur_lower == u_gate.cur_lower);
+      assert (u_gold.cur_rot == u_gate.cur_rot);
+      assert (u_gold.cur_len == u_gate.cur_len);
+      assert (u_gold.cur_beat_line == u_gate.cur_beat_line);
+      assert (u_gold.cur_dw == u_gate.cur_dw);
+      if (u_gold.cur_alive) begin
+        assert (u_gold.cur_header_ok == u_gate.cur_header_ok);
+        if (!u_gold.cur_finish) begin
+          assert (u_gold.cur_remain == u_gate.cur_remain);
+        end
+      end
+
+      assert (tag_gold.rel_valid == tag_gate.rel_valid);
+      assert (err_gold.hdr == err_gate.hdr);
+    end
+  end
+`endif
+
 endmodule
