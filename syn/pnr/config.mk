@@ -49,11 +49,20 @@ export VERILOG_FILES  += $(wildcard $(PNR_DIR)/snd_pnr_*.sv)
 export CORE_MARGIN = 20
 export PDN_TCL     = $(PNR_DIR)/pdn.tcl
 
-# The containment unit has about 2,450 pins for 3,000 cells, so its die is
-# sized by its perimeter rather than by its cell area.
-PNR_UTIL_cont = 12
-ifneq ($(PNR_UTIL_$(UNIT)),)
-  export CORE_UTILIZATION = $(PNR_UTIL_$(UNIT))
+# Units with many more pins than cells get a square die sized by their pin
+# count, so that place_pins can keep four tracks between pins on every edge.
+#   cont  2,448 pins, 2.1 um of edge per pin, 3 % utilization
+#   regs  1,101 pins, 2.4 um of edge per pin, 28 % utilization
+PNR_DIE_cont = 1300
+PNR_DIE_regs = 660
+PNR_DIE     := $(PNR_DIE_$(UNIT))
+ifneq ($(PNR_DIE),)
+  export CORE_UTILIZATION =
+  export CORE_AREA        = $(CORE_MARGIN) $(CORE_MARGIN) \
+                            $(shell echo $$(( $(PNR_DIE) - $(CORE_MARGIN) ))) \
+                            $(shell echo $$(( $(PNR_DIE) - $(CORE_MARGIN) )))
+  export DIE_AREA         = 0 0 $(PNR_DIE) $(PNR_DIE)
+  export PLACE_PINS_ARGS  = -min_distance 4 -min_distance_in_tracks
 endif
 
 PNR_MACRO := $(word 2,$(UNIT_ROW))
