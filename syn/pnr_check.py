@@ -35,6 +35,7 @@ DRC_DETAIL = (
     re.compile(r"^\s*$"),
 )
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+CORE_AREA = re.compile(r"\[INFO IFP-0102\] Core area:\s+(\d+(?:\.\d+)?) um\^2")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 
 
@@ -98,6 +99,15 @@ def route_log_violations(path):
     return int(counts[-1])
 
 
+def core_area(path):
+    if not path.is_file():
+        raise CheckError(f"missing {path.name}")
+    areas = CORE_AREA.findall(path.read_text(errors="replace"))
+    if len(areas) != 1:
+        raise CheckError(f"{path.name}: {len(areas)} core area lines")
+    return float(areas[0])
+
+
 def runtime_minutes(log_dir):
     total = 0.0
     for log in sorted(log_dir.glob("*.log")):
@@ -117,6 +127,7 @@ def check_unit(work, unit):
     values, corners = read_unit_report(reports / "6_unit.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     logged = route_log_violations(logs / "5_2_route.log")
+    core = core_area(logs / "2_1_floorplan.log")
     if logged != drc:
         raise CheckError(f"5_route_drc.rpt holds {drc} violations, 5_2_route.log ends with {logged}")
 
@@ -136,7 +147,8 @@ def check_unit(work, unit):
     )
     line = (
         f"{unit:12s} cells {int(values['cells']):6d} macros {int(values['macros']):2d} "
-        f"area {values['area'] / 1e6:6.3f} mm2 {slacks} drc {drc} "
+        f"area {values['area'] / 1e6:6.3f} mm2 core {core / 1e6:6.3f} mm2 "
+        f"util {100 * values['area'] / core:4.1f} % {slacks} drc {drc} "
         f"unrouted {int(values['unrouted'])} runtime {runtime_minutes(logs):5.1f} min"
     )
     return line, faults

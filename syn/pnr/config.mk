@@ -49,21 +49,12 @@ export VERILOG_FILES  += $(wildcard $(PNR_DIR)/snd_pnr_*.sv)
 export CORE_MARGIN = 20
 export PDN_TCL     = $(PNR_DIR)/pdn.tcl
 
-# Units with many more pins than cells get a square die sized by their pin
-# count, so that place_pins can keep four tracks between pins on every edge.
-#   cont  2,448 pins, 2.1 um of edge per pin, 3 % utilization
-#   regs  1,101 pins, 2.4 um of edge per pin, 28 % utilization
-PNR_DIE_cont = 1300
-PNR_DIE_regs = 660
-PNR_DIE     := $(PNR_DIE_$(UNIT))
-ifneq ($(PNR_DIE),)
-  export CORE_UTILIZATION =
-  export CORE_AREA        = $(CORE_MARGIN) $(CORE_MARGIN) \
-                            $(shell echo $$(( $(PNR_DIE) - $(CORE_MARGIN) ))) \
-                            $(shell echo $$(( $(PNR_DIE) - $(CORE_MARGIN) )))
-  export DIE_AREA         = 0 0 $(PNR_DIE) $(PNR_DIE)
-  export PLACE_PINS_ARGS  = -min_distance 4 -min_distance_in_tracks
-endif
+# A unit without macros gets a square die from its cell area or, where that
+# leaves less than PNR_PIN_EDGE of die edge per pin, from its pin count.
+# Pins keep three tracks between them on every edge.
+export PNR_PIN_EDGE      = 2.4
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/die_size.tcl
+export PLACE_PINS_ARGS   = -min_distance 3 -min_distance_in_tracks
 
 PNR_MACRO := $(word 2,$(UNIT_ROW))
 ifneq ($(PNR_MACRO),)
@@ -88,6 +79,7 @@ ifneq ($(PNR_MACRO),)
                             $(shell echo $(PNR_CORE) | awk '{ print $$1 + $(CORE_MARGIN), $$2 + $(CORE_MARGIN) }')
   export DIE_AREA         = 0 0 \
                             $(shell echo $(PNR_CORE) | awk '{ print $$1 + 2 * $(CORE_MARGIN), $$2 + 2 * $(CORE_MARGIN) }')
+  export PRE_FLOORPLAN_TCL =
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
   export TAPCELL_TCL      = $(PNR_DIR)/tapcell.tcl
   export PLACE_PINS_ARGS  = -exclude top:* -exclude bottom:* -min_distance 1 -min_distance_in_tracks
