@@ -101,9 +101,9 @@ $(SYN_NET):
 # Unit layouts, IHP SG13G2 (UNIT=name runs one unit)
 # -----------------------------------------------------------------------------
 PNR_WORK  ?= $(abspath $(BUILD)/pnr)
-PNR_CORES ?= 3
-PNR_UNITS := host_decode dma_cplout dma_cplgen cont regs host_np dma_post host_wq \
-             dma_wr host_resp host_wr dma_rdq host_rd sched tracker rx dma_rd
+PNR_CORES ?= 2
+PNR_UNITS := dma_rd host_np host_resp host_decode dma_cplgen dma_post cont host_wq regs \
+             dma_wr dma_cplout rx host_rd sched host_wr tracker dma_rdq
 PNR_RUN   := $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
 .PHONY: pnr pnr-check
