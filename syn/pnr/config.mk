@@ -23,7 +23,7 @@ UNIT_ds_pq        = snd_pnr_ds_pq   RM_IHPSG13_2P_64x32_c2          4 200
 UNIT_dma_post     = snd_dma_post
 UNIT_dma_wr       = snd_dma_wr
 UNIT_dma_rdq      = snd_dma_rdq
-UNIT_dma_rd       = snd_dma_rd      RM_IHPSG13_2P_512x32_c2_bm_bist 8 200
+UNIT_dma_rd       = snd_dma_rd      RM_IHPSG13_2P_512x32_c2_bm_bist 8 400
 UNIT_dma_cplgen   = snd_dma_cplgen
 UNIT_dma_cplout   = snd_dma_cplout
 UNIT_host_decode  = snd_host_decode
@@ -60,8 +60,9 @@ PNR_MACRO := $(word 2,$(UNIT_ROW))
 ifneq ($(PNR_MACRO),)
   # Macros in two rows facing a standard-cell band: the top row keeps its
   # pin edge down and the bottom row is mirrored so its pins face up. Pins
-  # stay on the left and right edges because nothing routes vertically over
-  # a macro below Metal5.
+  # go on the left and right edges of the band only, because nothing routes
+  # vertically over a macro below Metal5 and the channels beside the macro
+  # rows are too narrow for the pin nets.
   export PNR_MACRO_COUNT  = $(word 3,$(UNIT_ROW))
   export PNR_BAND         = $(word 4,$(UNIT_ROW))
   export PNR_MACRO_GAP    = 20
@@ -82,7 +83,17 @@ ifneq ($(PNR_MACRO),)
   export PRE_FLOORPLAN_TCL =
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
   export TAPCELL_TCL      = $(PNR_DIR)/tapcell.tcl
-  export PLACE_PINS_ARGS  = -exclude top:* -exclude bottom:* -min_distance 1 -min_distance_in_tracks
+  PNR_BAND_EDGES         := $(shell echo $(PNR_MACRO_SIZE) | awk '{ \
+                              low = $(CORE_MARGIN) + $(PNR_MACRO_INSET) + $$2; \
+                              printf "%d %d %d", low, low + $(PNR_BAND) + 1, \
+                                2 * low + $(PNR_BAND) + 1 }')
+  PNR_BAND_LOW           := $(word 1,$(PNR_BAND_EDGES))
+  PNR_BAND_HIGH          := $(word 2,$(PNR_BAND_EDGES))
+  PNR_DIE_HIGH           := $(word 3,$(PNR_BAND_EDGES))
+  export PLACE_PINS_ARGS  = -exclude top:* -exclude bottom:* \
+                            -exclude left:0-$(PNR_BAND_LOW) -exclude left:$(PNR_BAND_HIGH)-$(PNR_DIE_HIGH) \
+                            -exclude right:0-$(PNR_BAND_LOW) -exclude right:$(PNR_BAND_HIGH)-$(PNR_DIE_HIGH) \
+                            -min_distance 1 -min_distance_in_tracks
 endif
 
 export MACRO_PLACE_HALO = 20 20
