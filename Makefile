@@ -50,6 +50,26 @@ test-top:
 	$(PYTHON) -m pytest -q dv/test_top.py
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# The suites of make test run on the coverage build, so make coverage merges
+# their data and simulates again only when that data is missing or stale.
+COV_F := rtl/snd_rc_cov.f
+
+.PHONY: coverage lint-cov
+
+test-unit test-top: export SND_COVERAGE ?= 1
+
+coverage:
+	dv/coverage/run.sh
+
+lint: lint-cov
+
+lint-cov:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHK_F) -f $(COV_F) --top-module $(TOP)
+	slang --quiet $(SLANG_W) -f $(RTL_F) -f $(CHK_F) -f $(COV_F) --top $(TOP)
+
+# -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 elab:
