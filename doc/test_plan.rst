@@ -1,0 +1,250 @@
+=================================
+Sanderling-RC Test Plan
+=================================
+
+1. Verification Environment
+===========================
+
+The block is verified in cocotb on Verilator with assertions on. Three units
+have a testbench of their own (``dv/unit/regs``, ``dv/unit/sched`` and
+``dv/unit/tracker``), and the top-level suite (``dv/test_top.py``) runs every
+test of ``dv/tests`` against ``snd_rc_top`` with the link, host, memory and
+APB agents and the transaction-level reference model. Expected values come
+from the reference model or from the cocotbext-pcie endpoint and root
+complex, never from the design.
+
+Two kinds of bound modules are compiled into every simulation. The checkers
+(``rtl/snd_rc_chk.f``) hold the concurrent assertions. The cover modules
+(``rtl/snd_rc_cov.f``), one per unit and named ``snd_<unit>_cov``, hold the
+cover properties of section 3. Both are bound to the unit's top module and
+read its internal signals, so the shipped RTL carries neither. The cover
+properties use only boolean expressions, ``##1`` and counters kept inside
+the cover module, because Verilator does not check the sequence operators
+``or``, ``within`` and ``[->N]``.
+
+2. Coverage Measurement
+=======================
+
+2.1 Coverage build
+------------------
+
+With ``SND_COVERAGE=1`` every runner builds into its own folder with
+``--coverage-line --coverage-user`` and the exclusion file
+``dv/coverage/exclude.vlt``, and each simulation writes its data file into its
+run folder through ``+verilator+coverage+file+``. The cocotb Verilator main
+writes that file in its exit callback, so a simulation that ends normally or
+through ``$finish`` always leaves one. The simulation also gets
+``--coverage-per-instance``, which keeps the cover points of a generate loop
+apart.
+
+``make test`` runs both suites on the coverage build, so the data of a CI run
+is already there when ``make coverage`` starts. ``make coverage``
+(``dv/coverage/run.sh``) reuses that data when no data file is missing and
+none is older than an RTL, test or testbench file, and otherwise runs both
+suites again on the coverage build. It then calls ``dv/coverage/merge.py``.
+
+2.2 Merge and figures
+---------------------
+
+``merge.py`` reduces the hierarchy of every point to its module, so that a
+line counts as covered when any instance of it is covered (both ports, every
+parameter set, unit and top-level testbenches), and merges all data files with
+``verilator_coverage --write``. The line and branch figures are the
+``verilator_coverage`` summary of the points whose source is listed in
+``rtl/snd_rc.f``. Verilator counts if and else arms and case items as line
+points, and the arms of ``?:`` and of an if without an else as branch points.
+
+The targets are given in the following table.
+
+=============================  ==============================================
+Figure                         Target
+=============================  ==============================================
+line coverage, shipped RTL     at least 90 %
+branch coverage, shipped RTL   at least 90 %
+cover points of section 3      every point hit at least once
+data files                     one per top-level test case and unit testbench
+=============================  ==============================================
+
+``make coverage`` prints the figures per source file and in total, and every
+cover point by name with its count. It fails on a missing data file, a figure
+under its target, a cover point with no hit, or a point named in this plan that
+is not in the data.
+
+2.3 Exclusions
+--------------
+
+Every exclusion is a ``coverage_off`` line of ``dv/coverage/exclude.vlt``
+with its reason. The bound checkers and cover modules are excluded because
+they are verification code, not shipped RTL. No line of the shipped RTL is
+excluded.
+
+3. Features and Cover Points
+============================
+
+The features, the tests that exercise them and the cover points each must hit
+are given in the following table. Tests are named by module and test in
+``dv/tests``, or by unit testbench. Cover points are named by cover module and
+label.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - TLP types sent downstream
+     - ``host_write``, ``host_read``, ``config_requests``, ``device_dma``,
+       ``test_rc_compare``, ``test_cov_rx``, scheduler unit testbench
+     - ``snd_ds_sched_cov.c_tx_mwr32``, ``snd_ds_sched_cov.c_tx_mwr64``,
+       ``snd_ds_sched_cov.c_tx_mrd32``, ``snd_ds_sched_cov.c_tx_mrd64``,
+       ``snd_ds_sched_cov.c_tx_cfgrd0``, ``snd_ds_sched_cov.c_tx_cfgwr0``,
+       ``snd_ds_sched_cov.c_tx_cfgrd1``, ``snd_ds_sched_cov.c_tx_cfgwr1``,
+       ``snd_ds_sched_cov.c_tx_cpl``, ``snd_ds_sched_cov.c_tx_cpld``
+   * - TLP types received from a device
+     - ``device_dma``, ``test_errors``, ``test_survivors.message_routing``,
+       ``test_cov_rx``
+     - ``snd_rx_check_cov.c_rx_mwr32``, ``snd_rx_check_cov.c_rx_mwr64``,
+       ``snd_rx_check_cov.c_rx_mrd32``, ``snd_rx_check_cov.c_rx_mrd64``,
+       ``snd_rx_check_cov.c_rx_mrdlk``, ``snd_rx_check_cov.c_rx_io``,
+       ``snd_rx_check_cov.c_rx_cfg``, ``snd_rx_check_cov.c_rx_atomic``,
+       ``snd_rx_check_cov.c_rx_cpl``, ``snd_rx_check_cov.c_rx_cpld``,
+       ``snd_rx_check_cov.c_rx_cpl_locked``, ``snd_rx_check_cov.c_rx_assert_intx``,
+       ``snd_rx_check_cov.c_rx_deassert_intx``, ``snd_rx_check_cov.c_rx_err_cor``,
+       ``snd_rx_check_cov.c_rx_err_nonfatal``, ``snd_rx_check_cov.c_rx_err_fatal``,
+       ``snd_rx_check_cov.c_rx_other_msg``, ``snd_rx_check_cov.c_rx_unknown_type``
+   * - Credit gating downstream, a head held by each credit type
+     - ``test_credits_reset.credit_starvation_and_recovery``,
+       ``test_containment.credits_withheld_fatal_only``, scheduler unit
+       testbench
+     - ``snd_ds_sched_cov.c_hold_ph``, ``snd_ds_sched_cov.c_hold_pd``,
+       ``snd_ds_sched_cov.c_hold_nph``, ``snd_ds_sched_cov.c_hold_npd``,
+       ``snd_ds_sched_cov.c_hold_cplh``, ``snd_ds_sched_cov.c_hold_cpld``
+   * - Downstream ordering, queues and link down
+     - ``host_read.host_read_after_write``, ``test_modes.relaxed_ordering``,
+       ``test_credits_reset.link_down_each_port_alone``, ``test_cov_errors``, scheduler unit
+       testbench
+     - ``snd_ds_sched_cov.c_np_behind_posted``, ``snd_ds_sched_cov.c_cpl_behind_posted``,
+       ``snd_ds_sched_cov.c_cpl_ro_passes_posted``, ``snd_ds_sched_cov.c_npq_full``,
+       ``snd_ds_sched_cov.c_posted_sunk``, ``snd_ds_sched_cov.c_cpl_sunk``,
+       ``snd_ds_sched_cov.c_tx_stall``
+   * - Tag pool and completion checks
+     - ``test_tracker_paths.tag_exhaustion``, ``test_containment.hang_during_tag_exhaustion``,
+       ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_errors.malformed_completions``,
+       ``test_tracker_paths.crs_visibility_and_retries``, tracker unit testbench
+     - ``snd_cpl_tracker_cov.c_tags_all_in_flight``, ``snd_cpl_tracker_cov.c_free_list_empty``,
+       ``snd_cpl_tracker_cov.c_quarantine``, ``snd_cpl_tracker_cov.c_flush_wait``,
+       ``snd_cpl_tracker_cov.c_unexpected``, ``snd_cpl_tracker_cov.c_malformed``,
+       ``snd_cpl_tracker_cov.c_crs_vendor_id``
+   * - Split completions per request, 1 to 8 at RCB 64 and 1 to 4 at RCB 128
+       (MRRS 512)
+     - ``test_tracker_paths.split_completions_interleaved``, ``test_tracker_paths.tag_reuse_with_rready_low``,
+       ``test_cov_tracker.eight_completions_per_read``, tracker unit testbench
+     - ``snd_cpl_tracker_cov.g_split[1].c_rcb64_completions`` to
+       ``snd_cpl_tracker_cov.g_split[8].c_rcb64_completions``,
+       ``snd_cpl_tracker_cov.g_split_128[1].c_rcb128_completions`` to
+       ``snd_cpl_tracker_cov.g_split_128[4].c_rcb128_completions``
+   * - Completion timer, a completion in the cycle its timer expires
+     - ``test_tracker_paths.completion_at_expiry``, ``test_containment.hang_during_tag_exhaustion``,
+       ``test_cov_errors``, tracker unit testbench
+     - ``snd_cpl_tracker_cov.c_last_cpl_at_expiry``, ``snd_cpl_tracker_cov.c_partial_cpl_at_expiry``,
+       ``snd_cpl_tracker_cov.c_timeout``
+   * - Fences toward the host, RO and IDO completions passing a fenced one
+     - tracker unit testbench (RO), ``test_cov_tracker.ido_completion_passes_fenced`` (IDO),
+       ``test_containment.poison_mid_split_completion``
+     - ``snd_cpl_tracker_cov.c_ro_passes_fenced``, ``snd_cpl_tracker_cov.c_ido_passes_fenced``,
+       ``snd_cpl_tracker_cov.c_release_waits_fence``
+   * - Host reads, owed-beat cap, read table and completion ring
+     - ``host_read.host_memory_reads``, ``test_containment.both_ports_contained_at_cap``,
+       ``test_containment.hang_during_tag_exhaustion``, ``config_requests.ecam_crs``,
+       ``test_cov_tracker.eight_completions_per_read``
+     - ``snd_host_bridge_cov.c_owed_cap_reached``, ``snd_host_bridge_cov.c_owed_cap_exact``,
+       ``snd_host_bridge_cov.c_long_burst_alone``, ``snd_host_bridge_cov.c_read_table_full``,
+       ``snd_host_bridge_cov.c_ring_full``, ``snd_host_bridge_cov.c_crs_retry``,
+       ``snd_host_bridge_cov.c_flush_answers``
+   * - Host writes, write-order queue and W held for P queue space
+     - ``host_write``, ``test_containment.w_held_raises_host_stall``,
+       ``test_cov_depth.write_order_queue_full``
+     - ``snd_host_bridge_cov.c_write_queue_full``, ``snd_host_bridge_cov.c_w_held``
+   * - Host IDs and local answers
+     - ``host_read``, ``host_write``, ``config_requests.ecam_type0_type1_local``,
+       ``test_modes.trigger_modes_and_contained_responses``, ``test_cov_states``
+     - ``snd_host_bridge_cov.c_ar_id_elsewhere``, ``snd_host_bridge_cov.c_aw_id_elsewhere``,
+       ``snd_host_bridge_cov.c_read_ones``, ``snd_host_bridge_cov.c_read_slverr``,
+       ``snd_host_bridge_cov.c_read_decerr``, ``snd_host_bridge_cov.c_write_ones``,
+       ``snd_host_bridge_cov.c_write_slverr``, ``snd_host_bridge_cov.c_write_decerr``,
+       ``snd_host_bridge_cov.c_host_stall``
+   * - Receive checks, credit return and the posted buffer
+     - ``test_errors``, ``device_dma``, ``test_containment``, ``test_credits_reset.link_down_each_port_alone``
+     - ``snd_rx_check_cov.c_malformed_length``, ``snd_rx_check_cov.c_malformed_header``,
+       ``snd_rx_check_cov.c_overflow``, ``snd_rx_check_cov.c_digest_dropped``,
+       ``snd_rx_check_cov.c_write_stored``, ``snd_rx_check_cov.c_request_passed``,
+       ``snd_rx_check_cov.c_link_drop_inside_tlp``, ``snd_rx_check_cov.c_poison_reported``,
+       ``snd_rx_check_cov.c_post_headers_full``, ``snd_rx_check_cov.c_post_data_full``
+   * - Memory port depth, 32 writes and 32 reads outstanding, full staging
+     - ``device_dma``, ``test_credits_reset.device_reads_all_sizes``,
+       ``test_cov_depth.thirty_two_reads_outstanding``
+     - ``snd_us_dma_cov.c_writes_32_outstanding``, ``snd_us_dma_cov.c_reads_32_outstanding``,
+       ``snd_us_dma_cov.c_aw_backpressure``, ``snd_us_dma_cov.c_ar_backpressure``,
+       ``snd_us_dma_cov.c_staging_full``, ``snd_us_dma_cov.c_staging_full_both``
+   * - Device read answers, memory errors, MSI, INTx and drain
+     - ``device_dma.msi_after_writes``, ``test_fences``, ``test_errors.device_requests_above_40_bits``,
+       ``test_cov_errors``, ``test_cov_dma``
+     - ``snd_us_dma_cov.c_ur_completion``, ``snd_us_dma_cov.c_ca_completion``,
+       ``snd_us_dma_cov.c_bresp_error``, ``snd_us_dma_cov.c_rresp_error``,
+       ``snd_us_dma_cov.c_msi_sent``, ``snd_us_dma_cov.c_msi_held``,
+       ``snd_us_dma_cov.c_intx_asserted``, ``snd_us_dma_cov.c_drain_ended``
+   * - Every error class under every trigger mode
+     - ``test_cov_errors.errors_trigger_any_uncor``, ``test_cov_errors.errors_trigger_fatal_only``,
+       ``test_cov_errors.errors_trigger_off``, ``test_containment.trigger_modes``
+     - ``snd_containment_cov.g_err[E].g_mode[M].c_err_under_mode`` for every error bit E
+       from 0 to 13 and trigger value M (0 ANY_UNCOR, 1 FATAL_ONLY, 2 OFF), 42 points
+   * - Port state transitions, release and error log
+     - ``registers.link_bring_up``, ``test_containment.surprise_link_down``,
+       ``test_containment.release_early_and_late``, ``test_cov_states``,
+       ``test_containment.poison_mid_split_completion``
+     - ``snd_containment_cov.c_down_to_normal``, ``snd_containment_cov.c_down_to_contained``,
+       ``snd_containment_cov.c_normal_to_contained``, ``snd_containment_cov.c_normal_to_draining``,
+       ``snd_containment_cov.c_contained_to_down``, ``snd_containment_cov.c_draining_to_down``,
+       ``snd_containment_cov.c_draining_to_contained``, ``snd_containment_cov.c_release_remembered``,
+       ``snd_containment_cov.c_release_ignored``, ``snd_containment_cov.c_log_cleared``
+   * - Register access and mode changes
+     - ``registers.register_reset_and_access``, ``test_modes.mps_change_while_idle``, register unit
+       testbench
+     - ``snd_regs_cov.c_apb_write``, ``snd_regs_cov.c_apb_read``, ``snd_regs_cov.c_apb_unmapped``,
+       ``snd_regs_cov.c_mps_change_idle``, ``snd_regs_cov.c_release_written``,
+       ``snd_regs_cov.c_log_clear_written``
+
+A port state moves only along the seven transitions of the table. DOWN and
+DRAINING reach CONTAINED only through an error that a port can raise while its
+gate is closed, which is a host stall on an AXI ID that the port still owes,
+so ``test_cov_states`` holds RREADY low across a link loss and then sets the
+trigger.
+
+4. Results
+==========
+
+4.1 Figures
+-----------
+
+The figures of the latest ``make coverage`` run are given in the following
+table. The run merged RESULT_FILES data files.
+
+=============================  ======================  ==============
+Figure                         Measured                Target
+=============================  ======================  ==============
+line coverage, shipped RTL     RESULT_LINE             at least 90 %
+branch coverage, shipped RTL   RESULT_BRANCH           at least 90 %
+cover points hit               RESULT_POINTS           all
+=============================  ======================  ==============
+
+4.2 Points not reached
+----------------------
+
+RESULT_MISSED
+
+Verilator does not count the arm of an if inside a function that ends in
+``return``, so such arms show no hits even when they are taken. The clamp of
+``cto_clamp`` in ``snd_regs.sv`` is an example, although
+``test_modes.completion_timeout_values`` reads back the clamped values. These
+points are left in the figures and not excluded.
