@@ -6,7 +6,12 @@
 module snd_rx_check_cov
   import snd_pkg::*;
   import snd_rx_pkg::*;
-(
+#(
+    parameter  int HDRS   = PRX_HDRS,
+    parameter  int HALVES = PRX_HALVES,
+    localparam int PH_W   = $clog2(HDRS) + 1,
+    localparam int PD_W   = $clog2(HALVES) + 1
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 take,
@@ -25,8 +30,8 @@ module snd_rx_check_cov
     input logic poison_err,
 
     // Posted buffer
-    input logic [PH_USED_W-1:0] ph_used,
-    input logic [PD_USED_W-1:0] pd_used
+    input logic [PH_W-1:0] ph_used,
+    input logic [PD_W-1:0] pd_used
 );
 
   logic            start;
@@ -134,14 +139,17 @@ module snd_rx_check_cov
   // Posted buffer
   // ===========================================================================
   c_post_headers_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(ph_used) == int'(ADV_PH));
+  cover property (@(posedge clk) disable iff (!rst_n) int'(ph_used) == HDRS);
 
   c_post_data_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(pd_used) == int'(ADV_PD));
+  cover property (@(posedge clk) disable iff (!rst_n) int'(pd_used) == HALVES);
 
 endmodule
 
-bind snd_rx_check snd_rx_check_cov u_cov (
+bind snd_rx_check snd_rx_check_cov #(
+    .HDRS  (POST_HDRS),
+    .HALVES(POST_HALVES)
+) u_cov (
     .clk         (clk),
     .rst_n       (rst_n),
     .take        (take),
