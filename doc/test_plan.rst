@@ -241,7 +241,34 @@ cover points hit               RESULT_POINTS           all
 4.2 Points not reached
 ----------------------
 
-RESULT_MISSED
+``snd_host_bridge_cov.c_ring_full`` is not hit, and no test can hit it. The
+completion ring of a port holds 256 lines of 16 bytes. Lines are allocated
+per MRd and freed as the R engine takes the beats of each line, and a port
+owes at most 60 R beats, or one burst of up to 256 beats of 8 bytes taken
+while it owes nothing. The lines in use therefore stay below about 130, so the
+splitter never waits for ring room, and ``make coverage`` fails on this point.
+
+The shipped RTL has the following lines and branches that no test reaches, by
+kind:
+
+* arms of functions that end in ``return``, which Verilator does not count
+  (``rel_cst`` in ``snd_host_rd.sv`` and ``snd_host_wq.sv``, ``last_keep`` in
+  ``snd_host_wsend.sv``, ``cto_clamp`` and ``win_mask`` in ``snd_regs.sv``,
+  ``hdr_addr`` in ``snd_pkg.sv``, ``data_credits`` in ``snd_ds_sched.sv``, the
+  empty-enable return in ``snd_host_wform.sv``),
+* defaults of complete case statements, kept so that an illegal select drives
+  known values (the trigger decode in ``snd_containment.sv``, the MRRS decode
+  and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
+  ``snd_host_resp.sv``),
+* ``hdr_req_tag`` and ``hdr_cpl_id`` in ``snd_pkg.sv``, which no RTL file calls,
+* the hold of a non-posted request in ``snd_host_np.sv`` while the scheduler's
+  NP queue is full, which cannot happen at the top level because the queue
+  holds 16 requests and every request holds one of the 16 tags in flight,
+* the issue pointer dragged by a read answered before it was issued in
+  ``snd_host_rd.sv``, because only a contained entry is answered without its
+  data, and the splitter skips a contained entry in that same cycle,
+* the saturation of the RX beat count in ``snd_rx_check.sv``, which only a
+  TLP of 512 beats or more reaches.
 
 Verilator does not count the arm of an if inside a function that ends in
 ``return``, so such arms show no hits even when they are taken. The clamp of

@@ -13,7 +13,7 @@ from tb.tlp import is_cpl, make_mrd, make_mwr
 
 from .cont_support import detach_scoreboard, settle
 from .err_support import (
-    CPL_CA, CPL_SC, SLVERR, STATE_CONTAINED, ctrl_value, expect_errors, port_state, wait_for,
+    CPL_CA, CPL_SC, SLVERR, STATE_CONTAINED, clear_errors, ctrl_value, expect_errors, port_state, wait_for,
 )
 
 SEEDS = {
@@ -107,44 +107,47 @@ async def msi_behind_busy_stream_dropped(dut):
 # =============================================================================
 @cocotb.test()
 async def completer_abort_inside_request(dut):
-    """A 1 KB device read whose second 512-byte AXI read fails ends with one CA completion for the rest."""
+    """Device reads of two and three AXI reads with one failing read end with one CA completion for the rest."""
     env = Env(dut)
     detach_scoreboard(env)
     await env.start(ctrl=ctrl_value(cfg.TRIG_OFF))
     check = env.checker
     link = env.links[PORT]
     rid = env.device_id(PORT)
-    size = 2 * REGION
-    address = AREA + 0x4000
-    content = bytes(env.rng.getrandbits(8) for _ in range(size))
-    env.memory.memory.write(address, content)
-    bad = address + REGION
-    env.memory.rresp_hook = lambda record: SLVERR if record.address >= bad else 0
     env.memory.r_latency = (40, 40)
-    index = len(link.tx_log)
-    tag = 0x21
-    link.send(make_mrd(address, size, rid, tag))
+    for tag, regions, failing in ((0x21, 2, 1), (0x22, 3, 0)):
+        what = f"{regions} AXI reads, read {failing} failing"
+        size = regions * REGION
+        address = AREA + 0x4000 * tag
+        content = bytes(env.rng.getrandbits(8) for _ in range(size))
+        env.memory.memory.write(address, content)
+        bad = address + failing * REGION
+        env.memory.rresp_hook = lambda record, bad=bad: SLVERR if bad <= record.address < bad + REGION else 0
+        index = len(link.tx_log)
+        link.send(make_mrd(address, size, rid, tag))
 
-    def answers():
-        return [entry.tlp for entry in link.tx_log[index:] if is_cpl(entry.tlp) and entry.tlp.tag == tag]
+        def answers():
+            return [entry.tlp for entry in link.tx_log[index:] if is_cpl(entry.tlp) and entry.tlp.tag == tag]
 
-    def ended():
-        return any(int(cpl.status) != CPL_SC for cpl in answers())
+        def ended():
+            return any(int(cpl.status) != CPL_SC for cpl in answers())
 
-    await wait_for(env, ended, 4000, "CA completion")
-    await settle(env, 100)
-    completions = answers()
-    good = [cpl for cpl in completions if int(cpl.status) == CPL_SC]
-    failed = [cpl for cpl in completions if int(cpl.status) != CPL_SC]
-    sent = b"".join(bytes(cpl.data)[:4 * cpl.length] for cpl in good)
-    check.equal(len(failed), 1, "completions with an error status")
-    check.expect(len(sent) <= REGION, f"{len(sent)} bytes sent from the failed region onwards")
-    check.equal(sent, content[:len(sent)], "data of the successful completions")
-    if failed:
-        check.equal(int(failed[0].status), CPL_CA, "status of the last completion")
-        check.equal(int(failed[0].byte_count), (size - len(sent)) % 4096, "byte count of the CA completion")
-        check.expect(not failed[0].has_data(), "the CA completion carries no data")
-        check.equal(failed is not None and completions[-1] is failed[0], True, "CA completion ends the request")
-    env.memory.rresp_hook = None
-    await expect_errors(env, PORT, [cfg.ERR_CPL_ABORT], log_bit=cfg.ERR_CPL_ABORT, what="completer abort")
-    check.final(minimum_checks=6)
+        await wait_for(env, ended, 4000, f"{what}: CA completion")
+        await settle(env, 100)
+        completions = answers()
+        good = [cpl for cpl in completions if int(cpl.status) == CPL_SC]
+        failed = [cpl for cpl in completions if int(cpl.status) != CPL_SC]
+        sent = b"".join(bytes(cpl.data)[:4 * cpl.length] for cpl in good)
+        check.equal(len(failed), 1, f"{what}: completions with an error status")
+        check.expect(len(sent) <= failing * REGION, f"{what}: {len(sent)} bytes sent as data, failing read at "
+                                                    f"{failing * REGION}")
+        check.equal(sent, content[:len(sent)], f"{what}: data of the successful completions")
+        if failed:
+            check.equal(int(failed[0].status), CPL_CA, f"{what}: status of the last completion")
+            check.equal(int(failed[0].byte_count), (size - len(sent)) % 4096, f"{what}: byte count of the CA completion")
+            check.expect(not failed[0].has_data(), f"{what}: the CA completion carries no data")
+            check.expect(completions[-1] is failed[0], f"{what}: CA completion ends the request")
+        env.memory.rresp_hook = None
+        await expect_errors(env, PORT, [cfg.ERR_CPL_ABORT], log_bit=cfg.ERR_CPL_ABORT, what=what)
+        await clear_errors(env, PORT)
+    check.final(minimum_checks=12)
