@@ -35,7 +35,10 @@ run folder through ``+verilator+coverage+file+``. The cocotb Verilator main
 writes that file in its exit callback, so a simulation that ends normally or
 through ``$finish`` always leaves one. The simulation also gets
 ``--coverage-per-instance``, which keeps the cover points of a generate loop
-apart.
+apart. Coverage builds are kept under ``build/cov``, because Verilator's
+makefile also searches the parent of its build folder for objects, and a
+coverage build nested in a plain build folder links the plain simulation main,
+which has no coverage write.
 
 ``make test`` runs both suites on the coverage build, so the data of a CI run
 is already there when ``make coverage`` starts. ``make coverage``

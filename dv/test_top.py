@@ -26,7 +26,11 @@ NO_CHECKERS = os.environ.get("SND_NO_CHK") == "1"
 # folder, and every run writes coverage.dat into its run folder.
 COVERAGE = os.environ.get("SND_COVERAGE") == "1"
 BUILD = REPO / "build" / "dv" / "nochk" if NO_CHECKERS else REPO / "build" / "dv"
-BUILD = BUILD / "cov" if COVERAGE else BUILD
+# Verilator's makefile looks for objects in the parent of the build folder too,
+# so a coverage build nested in build/dv would link the plain build's main
+# without its coverage write. Coverage builds therefore live under build/cov.
+if COVERAGE:
+    BUILD = REPO / "build" / "cov" / ("dv-nochk" if NO_CHECKERS else "dv")
 TESTS_DIR = DV_DIR / "tests"
 TOPLEVEL = "snd_rc_top"
 FILE_LISTS = ["rtl/snd_rc.f"] if NO_CHECKERS else ["rtl/snd_rc.f", "rtl/snd_rc_chk.f"]

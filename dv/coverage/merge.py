@@ -20,9 +20,9 @@ import test_top  # noqa: E402
 
 WORK = REPO / "build" / "coverage"
 UNIT_DATA = {
-    "regs": REPO / "build" / "regs" / "cov" / "coverage.dat",
-    "sched": REPO / "build" / "sched" / "cov" / "coverage.dat",
-    "tracker": REPO / "build" / "tracker" / "cov" / "coverage.dat",
+    "regs": REPO / "build" / "cov" / "regs" / "coverage.dat",
+    "sched": REPO / "build" / "cov" / "sched" / "coverage.dat",
+    "tracker": REPO / "build" / "cov" / "tracker" / "coverage.dat",
 }
 TEST_PLAN = REPO / "doc" / "test_plan.rst"
 LINE_TARGET = 90.0

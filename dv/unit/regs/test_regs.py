@@ -20,7 +20,7 @@ ROOT = HERE.parents[2]
 HEADER = ROOT / "sw" / "snd_rc_regs.h"
 # SND_COVERAGE=1 builds with coverage counters into its own folder
 COVERAGE = os.environ.get("SND_COVERAGE") == "1"
-BUILD = ROOT / "build" / "regs" / "cov" if COVERAGE else ROOT / "build" / "regs"
+BUILD = ROOT / "build" / "cov" / "regs" if COVERAGE else ROOT / "build" / "regs"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage" / "exclude.vlt")]
 
 # Figures of the register file that software does not see

@@ -14,7 +14,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 REPO = Path(__file__).resolve().parents[3]
 # SND_COVERAGE=1 builds with coverage counters into its own folder
 COVERAGE = os.environ.get("SND_COVERAGE") == "1"
-BUILD = REPO / "build" / "sched" / "cov" if COVERAGE else REPO / "build" / "sched"
+BUILD = REPO / "build" / "cov" / "sched" if COVERAGE else REPO / "build" / "sched"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(REPO / "dv" / "coverage" / "exclude.vlt")]
 
 # -----------------------------------------------------------------------------

@@ -19,7 +19,7 @@ RTL = Path(os.environ.get("SND_RTL_DIR", ROOT / "rtl"))
 # SND_COVERAGE=1 builds with coverage counters into its own folder
 COVERAGE = os.environ.get("SND_COVERAGE") == "1"
 BUILD = Path(os.environ.get("SND_BUILD_DIR", ROOT / "build" / "tracker"))
-BUILD = BUILD / "cov" if COVERAGE else BUILD
+BUILD = BUILD.parent / "cov" / BUILD.name if COVERAGE else BUILD
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage" / "exclude.vlt")]
 if str(HERE) not in sys.path:
     sys.path.insert(0, str(HERE))
