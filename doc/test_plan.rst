@@ -230,15 +230,17 @@ trigger.
 4.1 Figures
 -----------
 
-The figures of the latest ``make coverage`` run are given in the following
-table. The run merged RESULT_FILES data files.
+The figures of the latest run are given in the following table. The run was
+``make test`` on the coverage build followed by ``make coverage``, which
+reused its data and merged 123 data files (120 top-level test cases and the
+three unit testbenches).
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
-line coverage, shipped RTL     RESULT_LINE             at least 90 %
-branch coverage, shipped RTL   RESULT_BRANCH           at least 90 %
-cover points hit               RESULT_POINTS           all
+line coverage, shipped RTL     95.0 % (551 of 580)     at least 90 %
+branch coverage, shipped RTL   99.0 % (818 of 826)     at least 90 %
+cover points hit               165 of 166              all
 =============================  ======================  ==============
 
 4.2 Points not reached
