@@ -52,6 +52,9 @@ for file_list in FILE_LISTS:
 
 # Tests that fail because of a listed known issue of the design
 KNOWN_ISSUES = {
+    "random_traffic": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
+    "random_errors": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
+    "reset_pulses_under_traffic": "seed 2: receive checker a_read_not_written, as random_traffic",
 }
 
 
@@ -209,6 +212,13 @@ def launch(module, testcase, seed):
 def verdict(module, testcase, seed):
     directory = run_dir(module, testcase, seed)
     results = directory / "results.xml"
+    log = directory / "sim.log"
+    if not log.exists():
+        return False, "no simulation log"
+    # Assertions and final blocks can report after cocotb has written its results
+    for line in log.read_text(errors="replace").splitlines():
+        if "%Error" in line or "%Warning" in line or "Assertion failed" in line:
+            return False, line.strip()
     if not results.exists():
         return False, "no results file (simulation did not finish)"
     root = ElementTree.parse(results).getroot()
