@@ -52,16 +52,14 @@ test-top:
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# The suites of make test run on the coverage build, so make coverage merges
-# their data and simulates again only when that data is missing or stale.
-COV_F := rtl/snd_rc_cov.f
+# Both suites again on their own coverage build, at the machine's parallelism
+COV_F    := rtl/snd_rc_cov.f
+COV_JOBS ?= $(JOBS)
 
 .PHONY: coverage lint-cov
 
-test-unit test-top: export SND_COVERAGE ?= 1
-
 coverage:
-	dv/coverage/run.sh
+	SND_COV_JOBS=$(COV_JOBS) dv/coverage/run.sh
 
 lint: lint-cov
 

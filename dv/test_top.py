@@ -22,19 +22,10 @@ REPO = DV_DIR.parent
 # SND_NO_CHK=1 leaves the bound checkers out, into a separate folder, to tell a
 # checker firing from a functional failure while debugging.
 NO_CHECKERS = os.environ.get("SND_NO_CHK") == "1"
-# SND_COVERAGE=1 builds with line, branch and cover-point counters into its own
-# folder, and every run writes coverage.dat into its run folder.
-COVERAGE = os.environ.get("SND_COVERAGE") == "1"
 BUILD = REPO / "build" / "dv" / "nochk" if NO_CHECKERS else REPO / "build" / "dv"
-# Verilator's makefile looks for objects in the parent of the build folder too,
-# so a coverage build nested in build/dv would link the plain build's main
-# without its coverage write. Coverage builds therefore live under build/cov.
-if COVERAGE:
-    BUILD = REPO / "build" / "cov" / ("dv-nochk" if NO_CHECKERS else "dv")
 TESTS_DIR = DV_DIR / "tests"
 TOPLEVEL = "snd_rc_top"
 FILE_LISTS = ["rtl/snd_rc.f"] if NO_CHECKERS else ["rtl/snd_rc.f", "rtl/snd_rc_chk.f"]
-FILE_LISTS += ["rtl/snd_rc_cov.f"]
 SIM_TIMEOUT_S = 240
 
 BUILD_ARGS = [
@@ -45,8 +36,6 @@ BUILD_ARGS = [
     "--output-split", "4000",
     "-MAKEFLAGS", "OPT_SLOW=-O0 OPT_FAST=-O1",
 ]
-if COVERAGE:
-    BUILD_ARGS += ["--coverage-line", "--coverage-user", str(DV_DIR / "coverage" / "exclude.vlt")]
 for file_list in FILE_LISTS:
     BUILD_ARGS += ["-f", file_list]
 
@@ -94,8 +83,6 @@ def _source_root():
 def _build_stamp(root):
     digest = hashlib.sha256()
     digest.update(" ".join(BUILD_ARGS).encode())
-    if COVERAGE:
-        digest.update((DV_DIR / "coverage" / "exclude.vlt").read_bytes())
     for file_list in FILE_LISTS:
         digest.update((root / file_list).read_bytes())
         for source in _file_list_sources(root, file_list):
@@ -169,7 +156,7 @@ def simulate(module, testcase, seed):
     sys.path.insert(0, str(DV_DIR))
     directory = run_dir(module, testcase, seed)
     directory.mkdir(parents=True, exist_ok=True)
-    for stale in ("results.xml", "metrics.json", "coverage.dat"):
+    for stale in ("results.xml", "metrics.json"):
         (directory / stale).unlink(missing_ok=True)
     runner = get_runner("verilator")
     runner.test(
@@ -178,9 +165,7 @@ def simulate(module, testcase, seed):
         hdl_toplevel_lang="verilog",
         testcase=testcase,
         seed=seed,
-        plusargs=[f"+verilator+rand+reset+{os.environ.get('SND_RAND_RESET', '2')}", f"+verilator+seed+{seed}",
-                  f"+verilator+coverage+file+{directory / 'coverage.dat'}"],
-        test_args=["--coverage-per-instance"] if COVERAGE else [],
+        plusargs=[f"+verilator+rand+reset+{os.environ.get('SND_RAND_RESET', '2')}", f"+verilator+seed+{seed}"],
         build_dir=BUILD,
         test_dir=directory,
         results_xml=str(directory / "results.xml"),
@@ -269,7 +254,7 @@ def simulation_pool(request):
         callspec = getattr(item, "callspec", None)
         if callspec is not None and "case" in callspec.params and item.name.startswith("test_top_level"):
             wanted.append(callspec.params["case"])
-    workers = int(os.environ.get("SND_JOBS", max(1, min(8, os.cpu_count() or 1))))
+    workers = max(1, min(8, os.cpu_count() or 1))
     executor = ThreadPoolExecutor(max_workers=workers)
     futures = {case: executor.submit(launch, *case) for case in wanted}
     yield futures

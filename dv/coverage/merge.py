@@ -4,13 +4,11 @@
 # Coverage merge, figures and cover point report
 # =============================================================================
 
-import os
+import json
 import re
 import subprocess
 import sys
 from pathlib import Path
-
-os.environ["SND_COVERAGE"] = "1"
 
 DV_DIR = Path(__file__).resolve().parents[1]
 REPO = DV_DIR.parent
@@ -18,12 +16,9 @@ sys.path.insert(0, str(DV_DIR))
 
 import test_top  # noqa: E402
 
-WORK = REPO / "build" / "coverage"
-UNIT_DATA = {
-    "regs": REPO / "build" / "cov" / "regs" / "coverage.dat",
-    "sched": REPO / "build" / "cov" / "sched" / "coverage.dat",
-    "tracker": REPO / "build" / "cov" / "tracker" / "coverage.dat",
-}
+DATA = REPO / "build" / "cov" / "data"
+MANIFEST = DATA / "manifest.json"
+WORK = REPO / "build" / "cov" / "merge"
 TEST_PLAN = REPO / "doc" / "test_plan.rst"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -37,19 +32,36 @@ SUMMARY = re.compile(r"^\s*(line|branch|user)\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\
 # Coverage data files
 # =============================================================================
 def data_files():
-    files = []
-    missing = []
-    for case in test_top.CASES:
-        path = test_top.run_dir(*case) / "coverage.dat"
-        (files if path.exists() else missing).append(path)
-    unit_dirs = sorted(path.name for path in (DV_DIR / "unit").iterdir() if path.is_dir())
-    for unit in unit_dirs:
-        path = UNIT_DATA.get(unit)
-        if path is None:
-            missing.append(Path(f"<no coverage data path for dv/unit/{unit}>"))
+    """Data files of the passing test cases, reasons the data is incomplete, and notes."""
+    if not MANIFEST.exists():
+        return [], [f"no manifest {MANIFEST.relative_to(REPO)}, dv/coverage/collect.py did not finish"], []
+    records = json.loads(MANIFEST.read_text())
+    files, problems, notes = [], [], []
+
+    ran = {record["name"] for record in records if record["suite"] == "top"}
+    for module, testcase, seed in test_top.CASES:
+        name = f"{module}.{testcase}.s{seed}"
+        if name not in ran:
+            problems.append(f"top-level case {name} did not run")
+    for unit in sorted(path.name for path in (DV_DIR / "unit").iterdir() if path.is_dir()):
+        if not any(record["suite"] == "unit" and record["name"].startswith(f"dv/unit/{unit}/") for record in records):
+            problems.append(f"no test of dv/unit/{unit} ran")
+
+    for record in records:
+        if record["passed"]:
+            if not record["data"]:
+                problems.append(f"{record['name']} passed without a data file")
+            for name in record["data"]:
+                path = DATA / name
+                if path.exists():
+                    files.append(path)
+                else:
+                    problems.append(f"{record['name']}: data file {path.relative_to(REPO)} missing")
+        elif record["known_issue"]:
+            notes.append(f"{record['name']} failed, a known issue, and is not merged ({record['known_issue']})")
         else:
-            (files if path.exists() else missing).append(path)
-    return files, missing
+            problems.append(f"{record['name']} failed on the coverage build: {record['reason'][:160]}")
+    return files, problems, notes
 
 
 def read_points(path):
@@ -130,10 +142,9 @@ def percent(figure):
 # Report
 # =============================================================================
 def main():
-    failed = []
-    files, missing = data_files()
-    for path in missing:
-        failed.append(f"missing coverage file {path}")
+    files, failed, notes = data_files()
+    for note in notes:
+        print(f"coverage: {note}")
     if not files:
         print("\n".join(f"coverage: {reason}" for reason in failed))
         return 1

@@ -18,10 +18,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 HEADER = ROOT / "sw" / "snd_rc_regs.h"
-# SND_COVERAGE=1 builds with coverage counters into its own folder
-COVERAGE = os.environ.get("SND_COVERAGE") == "1"
-BUILD = ROOT / "build" / "cov" / "regs" if COVERAGE else ROOT / "build" / "regs"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage" / "exclude.vlt")]
+BUILD = ROOT / "build" / "regs"
 
 # Figures of the register file that software does not see
 TICK_CYCLES = 80
@@ -702,7 +699,6 @@ def test_regs():
         ROOT / "rtl" / "if" / "snd_csr_if.sv",
         ROOT / "rtl" / "regs" / "snd_regs.sv",
         ROOT / "rtl" / "regs" / "snd_regs_chk.sv",
-        ROOT / "rtl" / "regs" / "snd_regs_cov.sv",
         HERE / "tb_regs.sv",
     ]
     if str(HERE) not in sys.path:
@@ -712,18 +708,15 @@ def test_regs():
         sources=sources,
         hdl_toplevel="tb_regs",
         build_dir=BUILD,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + (COVERAGE_ARGS if COVERAGE else []),
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
         always=True,
     )
-    (BUILD / "coverage.dat").unlink(missing_ok=True)
     runner.test(
         hdl_toplevel="tb_regs",
         test_module="test_regs",
         build_dir=BUILD,
         test_dir=BUILD,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}",
-                  f"+verilator+coverage+file+{BUILD / 'coverage.dat'}"],
-        test_args=["--coverage-per-instance"] if COVERAGE else [],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
     )
 
 

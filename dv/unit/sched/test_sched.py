@@ -12,10 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 REPO = Path(__file__).resolve().parents[3]
-# SND_COVERAGE=1 builds with coverage counters into its own folder
-COVERAGE = os.environ.get("SND_COVERAGE") == "1"
-BUILD = REPO / "build" / "cov" / "sched" if COVERAGE else REPO / "build" / "sched"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(REPO / "dv" / "coverage" / "exclude.vlt")]
+BUILD = REPO / "build" / "sched"
 
 # -----------------------------------------------------------------------------
 # TLP headers
@@ -739,7 +736,6 @@ def sources():
             files.append(REPO / line)
     for flist in ("sched.f", "sched_chk.f"):
         files += [REPO / f for f in (REPO / "rtl" / "sched" / flist).read_text().split()]
-    files.append(REPO / "rtl" / "sched" / "snd_ds_sched_cov.sv")
     files.append(Path(__file__).parent / "snd_ds_sched_tb.sv")
     return files
 
@@ -752,18 +748,15 @@ def test_sched():
         sources=sources(),
         hdl_toplevel="snd_ds_sched_tb",
         build_dir=BUILD / "sim",
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"] + (COVERAGE_ARGS if COVERAGE else []),
+        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"],
         always=False,
     )
-    (BUILD / "coverage.dat").unlink(missing_ok=True)
     runner.test(
         hdl_toplevel="snd_ds_sched_tb",
         test_module="test_sched",
         test_dir=Path(__file__).parent,
         build_dir=BUILD / "sim",
         results_xml=str(BUILD / "results.xml"),
-        plusargs=[f"+verilator+coverage+file+{BUILD / 'coverage.dat'}"],
-        test_args=["--coverage-per-instance"] if COVERAGE else [],
     )
 
 

@@ -16,11 +16,7 @@ from cocotb.triggers import FallingEdge
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = Path(os.environ.get("SND_RTL_DIR", ROOT / "rtl"))
-# SND_COVERAGE=1 builds with coverage counters into its own folder
-COVERAGE = os.environ.get("SND_COVERAGE") == "1"
 BUILD = Path(os.environ.get("SND_BUILD_DIR", ROOT / "build" / "tracker"))
-BUILD = BUILD.parent / "cov" / BUILD.name if COVERAGE else BUILD
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage" / "exclude.vlt")]
 if str(HERE) not in sys.path:
     sys.path.insert(0, str(HERE))
 
@@ -1005,7 +1001,6 @@ def test_tracker():
         RTL / "tracker" / "snd_cpl_ring.sv",
         RTL / "tracker" / "snd_cpl_tracker.sv",
         RTL / "tracker" / "snd_cpl_tracker_chk.sv",
-        RTL / "tracker" / "snd_cpl_tracker_cov.sv",
         HERE / "tb_tracker.sv",
     ]
     runner = get_runner(os.environ.get("SIM", "verilator"))
@@ -1014,18 +1009,15 @@ def test_tracker():
         hdl_toplevel="tb_tracker",
         build_dir=BUILD,
         build_args=["--assert", "--timing", "--x-assign", "unique", "--x-initial", "unique", "-j", "0",
-                    "-Wno-fatal"] + (COVERAGE_ARGS if COVERAGE else []),
+                    "-Wno-fatal"],
         always=True,
     )
-    (BUILD / "coverage.dat").unlink(missing_ok=True)
     runner.test(
         hdl_toplevel="tb_tracker",
         test_module="test_tracker",
         build_dir=BUILD,
         test_dir=BUILD,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}",
-                  f"+verilator+coverage+file+{BUILD / 'coverage.dat'}"],
-        test_args=["--coverage-per-instance"] if COVERAGE else [],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
     )
 
 
