@@ -1,6 +1,6 @@
 # =============================================================================
 # test_cov_rx.py
-# Device request types answered UR, locked completions and other messages
+# Device request types answered UR, locked completions, messages, long TLPs
 # =============================================================================
 
 import cocotb
@@ -12,12 +12,13 @@ from tb.tlp import ROUTE_LOCAL, ROUTE_TO_RC, MessageTlp, is_cpl
 from .cont_support import detach_scoreboard, settle
 from .err_support import (
     CPL_UR, FMT_3DW, FMT_3DW_DATA, clear_errors, completion_carrier, ctrl_value, dw0, expect_errors,
-    header_bytes, nonposted_carrier, posted_carrier, request_header, send_raw, wait_for,
+    header_bytes, memwr_item, nonposted_carrier, posted_carrier, request_header, send_raw, wait_for,
 )
 
 SEEDS = {
     "device_request_types_answered_ur": [1],
     "locked_completion_and_other_messages": [1],
+    "payload_512_beats_past_length": [1],
 }
 
 PORT = 0
@@ -35,6 +36,10 @@ TYPE_CPLLK = 0b01011
 
 MSG_PM_PME = 0x18
 MSG_VENDOR_1 = 0x7F
+
+# The RX beat count is 9 bits wide
+BEAT_BYTES = 16
+BEAT_COUNT_WRAP = 512
 
 
 # =============================================================================
@@ -129,3 +134,46 @@ async def locked_completion_and_other_messages(dut):
              flags=())
     await wait_for(env, lambda: env.memory.memory.read(AREA, 32) == data, 2000, "write after the messages")
     check.final(minimum_checks=8)
+
+
+# =============================================================================
+# TLP longer than the beat count
+# =============================================================================
+@cocotb.test()
+async def payload_512_beats_past_length(dut):
+    """A 4 DW write followed by 512 more beats is malformed, though its beat count modulo 512 matches its length."""
+    env = Env(dut)
+    detach_scoreboard(env)
+    await env.start(ctrl=ctrl_value(cfg.TRIG_OFF))
+    link = env.links[PORT]
+    rid = env.device_id(PORT)
+    check = env.checker
+
+    await clear_errors(env, PORT)
+    address = AREA + 0x800
+    before = env.memory.memory.read(address, 64)
+    writes = len(env.memory.writes)
+    length = 4
+    payload = bytes(env.rng.getrandbits(8) for _ in range(4 * length + BEAT_BYTES * BEAT_COUNT_WRAP))
+    # The link model would count the wire payload as credits, so the header's are counted by hand
+    link.ignore_credits = True
+    item = memwr_item(link, address, payload, rid, length=length)
+    await wait_for(env, lambda: item.eop_cycle is not None, 4000, "long write taken")
+    link.ignore_credits = False
+    link.rx_consumed["ph"] += 1
+    link.rx_consumed["pd"] += 1
+    check.expect(item.eop_cycle - item.sop_cycle >= BEAT_COUNT_WRAP, "long write spans more than 512 beats on RX")
+    await settle(env, 60)
+    await expect_errors(env, PORT, [cfg.ERR_MALFORMED], log_bit=cfg.ERR_MALFORMED, header=item.header,
+                        what="write 512 beats past its length")
+    check.equal(len(env.memory.writes), writes, "memory writes of the dropped TLP")
+    check.equal(env.memory.memory.read(address, 64), before, "memory at the dropped write's address")
+
+    # The port still serves a plain write afterwards
+    await clear_errors(env, PORT)
+    data = bytes(range(32))
+    send_raw(link, posted_carrier(AREA, 8), request_header(FMT_3DW_DATA, 0, 8, rid, 0, 0xF, 0xF, AREA), data,
+             flags=())
+    await wait_for(env, lambda: env.memory.memory.read(AREA, 32) == data, 2000, "write after the long TLP")
+    await expect_errors(env, PORT, [], what="after the long TLP")
+    check.final(minimum_checks=9)
