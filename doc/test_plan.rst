@@ -28,23 +28,30 @@ the cover module, because Verilator does not check the sequence operators
 2.1 Coverage build
 ------------------
 
-With ``SND_COVERAGE=1`` every runner builds into its own folder with
-``--coverage-line --coverage-user`` and the exclusion file
-``dv/coverage/exclude.vlt``, and each simulation writes its data file into its
-run folder through ``+verilator+coverage+file+``. The cocotb Verilator main
-writes that file in its exit callback, so a simulation that ends normally or
-through ``$finish`` always leaves one. The simulation also gets
-``--coverage-per-instance``, which keeps the cover points of a generate loop
-apart. Coverage builds are kept under ``build/cov``, because Verilator's
-makefile also searches the parent of its build folder for objects, and a
-coverage build nested in a plain build folder links the plain simulation main,
-which has no coverage write.
+``make coverage`` (``dv/coverage/run.sh``) runs both suites again on a
+coverage build of their own, so ``make test`` keeps its plain build and its
+verdicts. ``dv/coverage/collect.py`` starts the unit testbenches under pytest
+with the plugin ``dv/coverage/hooks.py`` and runs the top-level cases of
+``dv/test_top.py`` through that harness at ``COV_JOBS`` parallel simulations
+(the number of cores by default). The hooks move every Verilator build from
+``build/<name>`` to ``build/cov/<name>``, add ``--coverage-line
+--coverage-user`` with the exclusion file ``dv/coverage/exclude.vlt``, and
+add to a unit build the cover module beside each bound checker of its source
+list. The top-level build adds ``rtl/snd_rc_cov.f`` to the checkers.
 
-``make test`` runs both suites on the coverage build, so the data of a CI run
-is already there when ``make coverage`` starts. ``make coverage``
-(``dv/coverage/run.sh``) reuses that data when no data file is missing and
-none is older than an RTL, test or testbench file, and otherwise runs both
-suites again on the coverage build. It then calls ``dv/coverage/merge.py``.
+Each simulation gets ``+verilator+coverage+file+`` with its own file in
+``build/cov/data`` and ``--coverage-per-instance``, which keeps the cover
+points of a generate loop apart. The cocotb Verilator main writes that file
+in its exit callback, so a simulation that ran and left no file is a setup
+fault and fails its case. Coverage builds are kept under ``build/cov``,
+because Verilator's makefile also searches the parent of its build folder for
+objects, and a coverage build nested in a plain build folder links the plain
+simulation main, which has no coverage write.
+
+Only the data of a passing case is merged. A case that fails on the coverage
+build fails ``make coverage``, except a case listed in ``KNOWN_ISSUES`` of
+``dv/test_top.py``, whose data is left out and whose name is printed with its
+reason.
 
 2.2 Merge and figures
 ---------------------
@@ -65,21 +72,33 @@ Figure                         Target
 line coverage, shipped RTL     at least 90 %
 branch coverage, shipped RTL   at least 90 %
 cover points of section 3      every point hit at least once
-data files                     one per top-level test case and unit testbench
+data files                     one per passing top-level case and unit test
 =============================  ==============================================
 
-``make coverage`` prints the figures per source file and in total, and every
-cover point by name with its count. It fails on a missing data file, a figure
-under its target, a cover point with no hit, or a point named in this plan that
-is not in the data.
+``make coverage`` prints the figures per source file and in total, every cover
+point by name with its count, and its wall time. It fails on a case that fails
+on the coverage build (known issues aside), a case that did not run, a missing
+data file, a figure under its target, a cover point with no hit, or a point
+named in this plan that is not in the data.
 
 2.3 Exclusions
 --------------
 
 Every exclusion is a ``coverage_off`` line of ``dv/coverage/exclude.vlt``
-with its reason. The bound checkers and cover modules are excluded because
-they are verification code, not shipped RTL. No line of the shipped RTL is
-excluded.
+with its reason. The exclusions are listed in the following table.
+
+===============================  ==============================================
+Excluded                         Reason
+===============================  ==============================================
+``rtl/*/*_chk.sv``               bound checkers, verification code
+``rtl/*/*_cov.sv``               cover modules, verification code
+``snd_ram_2p.sv`` lines 151-157  simulation model of the SRAM macro's undefined
+                                 read during a same-address write, not built
+                                 with ``SND_SRAM_MACROS`` and failed by the
+                                 RAM checker whenever it is reached
+===============================  ==============================================
+
+No other line of the shipped RTL is excluded.
 
 3. Features and Cover Points
 ============================
@@ -178,7 +197,8 @@ label.
        ``snd_host_bridge_cov.c_write_slverr``, ``snd_host_bridge_cov.c_write_decerr``,
        ``snd_host_bridge_cov.c_host_stall``
    * - Receive checks, credit return and the posted buffer
-     - ``test_errors``, ``device_dma``, ``test_containment``, ``test_credits_reset.link_down_each_port_alone``
+     - ``test_errors``, ``device_dma``, ``test_containment``, ``test_credits_reset.link_down_each_port_alone``,
+       ``test_cov_rx.payload_512_beats_past_length``
      - ``snd_rx_check_cov.c_malformed_length``, ``snd_rx_check_cov.c_malformed_header``,
        ``snd_rx_check_cov.c_overflow``, ``snd_rx_check_cov.c_digest_dropped``,
        ``snd_rx_check_cov.c_write_stored``, ``snd_rx_check_cov.c_request_passed``,
@@ -247,36 +267,37 @@ cover points hit               165 of 166              all
 ----------------------
 
 ``snd_host_bridge_cov.c_ring_full`` is not hit, and no test can hit it. The
-completion ring of a port holds 256 lines of 16 bytes. Lines are allocated
-per MRd and freed as the R engine takes the beats of each line, and a port
-owes at most 60 R beats, or one burst of up to 256 beats of 8 bytes taken
-while it owes nothing. The lines in use therefore stay below about 130, so the
-splitter never waits for ring room, and ``make coverage`` fails on this point.
+completion ring of a port holds 256 lines of 16 bytes. Lines are reserved per
+MRd and freed as the R engine takes the beats of each line, and a port owes at
+most 60 R beats, or one burst of up to 256 beats of 8 bytes taken while it
+owes nothing. The lines in use therefore stay below about 150, so the splitter
+never waits for ring room, and ``make coverage`` fails on this point until
+the ring size or the ring-room check of ``snd_host_rd.sv`` is changed.
 
-The shipped RTL has the following lines and branches that no test reaches, by
-kind:
+The shipped RTL has the following lines and branches that no test reaches,
+by kind:
 
-* arms of functions that end in ``return``, which Verilator does not count
-  (``rel_cst`` in ``snd_host_rd.sv`` and ``snd_host_wq.sv``, ``last_keep`` in
-  ``snd_host_wsend.sv``, ``cto_clamp`` and ``win_mask`` in ``snd_regs.sv``,
-  ``hdr_addr`` in ``snd_pkg.sv``, ``data_credits`` in ``snd_ds_sched.sv``, the
-  empty-enable return in ``snd_host_wform.sv``),
+* arms of a function that return from it, which Verilator 5.052 does not
+  count even when they are taken (``rel_cst`` in ``snd_host_rd.sv`` and
+  ``snd_host_wq.sv``, ``last_keep`` in ``snd_host_wsend.sv``, ``cto_clamp``
+  and ``win_mask`` in ``snd_regs.sv``, ``hdr_addr`` in ``snd_pkg.sv``,
+  ``data_credits`` in ``snd_ds_sched.sv``, the empty-enable return in
+  ``snd_host_wform.sv``),
 * defaults of complete case statements, kept so that an illegal select drives
   known values (the trigger decode in ``snd_containment.sv``, the MRRS decode
   and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
-  ``snd_host_resp.sv``),
-* ``hdr_req_tag`` and ``hdr_cpl_id`` in ``snd_pkg.sv``, which no RTL file calls,
-* the hold of a non-posted request in ``snd_host_np.sv`` while the scheduler's
-  NP queue is full, which cannot happen at the top level because the queue
-  holds 16 requests and every request holds one of the 16 tags in flight,
-* the issue pointer dragged by a read answered before it was issued in
-  ``snd_host_rd.sv``, because only a contained entry is answered without its
-  data, and the splitter skips a contained entry in that same cycle,
-* the saturation of the RX beat count in ``snd_rx_check.sv``, which only a
-  TLP of 512 beats or more reaches.
+  ``snd_host_resp.sv``), where the register file already maps the unused
+  encodings to legal ones,
+* ``hdr_req_tag`` and ``hdr_cpl_id`` in ``snd_pkg.sv``, which no RTL file
+  calls,
+* the hold of a non-posted request in ``snd_host_np.sv`` while the
+  scheduler's NP queue is full, which cannot happen because the queue holds
+  16 requests and every request holds one of the 16 tags in flight,
+* the issue pointer dragged by a read retired before it was issued in
+  ``snd_host_rd.sv``, because only a contained entry is retired without its
+  data, and the splitter skips a contained entry in that same cycle.
 
-Verilator does not count the arm of an if inside a function that ends in
-``return``, so such arms show no hits even when they are taken. The clamp of
-``cto_clamp`` in ``snd_regs.sv`` is an example, although
-``test_modes.completion_timeout_values`` reads back the clamped values. These
-points are left in the figures and not excluded.
+For the first kind, Verilator reports 0 for every arm of a case whose arms
+return from the function, while the same case written as assignments to a
+variable returned after it reports the arms taken. These points are left in
+the figures and not excluded.
