@@ -34,6 +34,8 @@ SEEDS = {
     "reset_under_traffic": [1, 2],
     "both_ports_contained_at_cap": [1],
     "containment_with_ready_low": [1],
+    "gate_with_memory_requests_waiting": [1],
+    "gate_with_msi_waiting": [1],
     "w_held_raises_host_stall": [1],
     "flush_shares_r_with_local_answers": [1],
 }
@@ -743,6 +745,94 @@ async def containment_with_ready_low(dut):
             bench.check.expect(item_seen.cycle is not None, f"{name} transfer presented before containment completed")
     await expect_errors(env, 0, [cfg.ERR_MALFORMED], log_bit=cfg.ERR_MALFORMED, header=item.header,
                         what="readies low")
+    env.checker.final(minimum_checks=8)
+
+
+# =============================================================================
+# Gate across detection with memory and interrupt requests waiting
+# =============================================================================
+def waiting_at(channel, port, cycle):
+    """Transfers of port presented by cycle and not yet taken by it."""
+    return [item for item in channel.log
+            if item.port == port and item.present <= cycle and (item.cycle is None or item.cycle > cycle)]
+
+
+@cocotb.test()
+async def gate_with_memory_requests_waiting(dut):
+    """AWREADY and ARREADY low across detection: queued AW and AR of port 0 are never presented."""
+    bench = Bench(dut)
+    env = bench.env
+    env.memory.aw_pacer.busy = 1.0
+    env.memory.ar_pacer.busy = 1.0
+    await bench.start(ctrl=(ctrl_value(cfg.TRIG_ANY_UNCOR), ctrl_value(cfg.TRIG_OFF)))
+    link = env.links[0]
+    rid = env.device_id(0)
+
+    # Reads go first, because a device read waits for the BRESP of every earlier write
+    for index in range(4):
+        link.send(make_mrd(AREA + 0x1000 + 0x200 * index, 64, rid, index))
+    for index in range(6):
+        link.send(make_mwr(AREA + 0x200 * index, bytes(env.rng.getrandbits(8) for _ in range(64)), rid))
+    await settle(env, 200)
+
+    mark = now()
+    poisoned = link.send(make_mwr(AREA + 0x4000, bytes(64), rid, ep=True))
+    detect = await bench.detection(mark, "poisoned write with AW and AR held")
+    bench.mark_contained(0)
+    await settle(env, 20)
+    env.memory.aw_pacer.busy = 0.0
+    env.memory.ar_pacer.busy = 0.0
+    await settle(env, 600)
+
+    # Stimulus reached the intended state
+    for name in ("aw", "ar"):
+        channel = getattr(bench.pins, name)
+        held = waiting_at(channel, 0, detect)
+        bench.check.equal(len(held), 1, f"port 0 {name.upper()} presented and waiting at detection {detect}")
+        bench.check.expect(all(item.cycle is not None for item in held),
+                           f"port 0 {name.upper()} held at detection taken after the release: {held}")
+    check_containment(env, bench.tracker, bench.pins, 0, detect, False, "AW and AR held", check_bound=False)
+    for name, total in (("aw", 6), ("ar", 4)):
+        presented = [item for item in getattr(bench.pins, name).log if item.port == 0]
+        bench.check.expect(len(presented) < total,
+                           f"port 0 {name.upper()}: {len(presented)} of {total} presented, later ones withheld")
+    await expect_errors(env, 0, [cfg.ERR_POISON], log_bit=cfg.ERR_POISON, header=poisoned.header,
+                        what="AW and AR held")
+    env.checker.final(minimum_checks=10)
+
+
+@cocotb.test()
+async def gate_with_msi_waiting(dut):
+    """Interrupt stream held across detection: port 0's queued MSI is never presented, port 1's is delivered."""
+    bench = Bench(dut)
+    env = bench.env
+    env.irq.pacer.busy = 1.0
+    await bench.start(ctrl=(ctrl_value(cfg.TRIG_ANY_UNCOR), ctrl_value(cfg.TRIG_OFF)))
+    env.links[1].send(make_mwr(DOORBELL + 0x10, (0x5A5A0001).to_bytes(4, "little"), env.device_id(1)))
+    await settle(env, 100)
+    link = env.links[0]
+    rid = env.device_id(0)
+    link.send(make_mwr(DOORBELL + 0x20, (0xA5A50000).to_bytes(4, "little"), rid))
+    await settle(env, 200)
+
+    mark = now()
+    poisoned = link.send(make_mwr(AREA + 0x4000, bytes(64), rid, ep=True))
+    detect = await bench.detection(mark, "poisoned write with the interrupt stream held")
+    bench.mark_contained(0)
+    await settle(env, 20)
+    env.irq.pacer.busy = 0.0
+    await settle(env, 600)
+
+    # Port 1's MSI holds the stream at detection, port 0's waits behind it
+    held = waiting_at(bench.pins.msi, 1, detect)
+    bench.check.equal(len(held), 1, f"port 1 MSI presented and waiting at detection {detect}")
+    bench.check.equal(waiting_at(bench.pins.msi, 0, detect), [], "port 0 MSI not presented before detection")
+    check_containment(env, bench.tracker, bench.pins, 0, detect, False, "interrupt stream held",
+                      check_bound=False)
+    delivered = [(record.port, record.offset, record.data) for record in env.irq.messages]
+    bench.check.equal(delivered, [(1, 0x10, 0x5A5A0001)], "MSIs delivered")
+    await expect_errors(env, 0, [cfg.ERR_POISON], log_bit=cfg.ERR_POISON, header=poisoned.header,
+                        what="interrupt stream held")
     env.checker.final(minimum_checks=8)
 
 
