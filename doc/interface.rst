@@ -311,6 +311,18 @@ port owes nothing, and then its own length bounds the containment answer of
 section 9.4. At most 16 MRd and configuration requests are in flight per
 port.
 
+Completion data of a port is gathered in its completion ring of 256 lines of
+16 bytes. The splitter reserves the lines that an MRd's bytes touch when it
+issues the MRd, in request order, and a line is freed when the last beat
+that reads it is handed to R. A read of n beats touches at most n/2 + 1
+lines, with n/2 rounded down, and reaches this with 8-byte beats that start
+at an odd 8-byte address. Reads within the 60-beat cap therefore hold at most
+30 + 16 = 46 lines, because the read table has 16 entries. A read of more
+than 60 beats holds at most 256/2 + 1 = 129 lines, and another read joins it
+only when both fit within the cap. The ring use of a port is thus bounded at
+129 lines, the ring never fills, and the splitter never waits for ring room.
+The lines in use plus the lines of the MRd being issued never exceed 129.
+
 R beats carry the data of the MRd that covers their address, at the address
 lanes. The R beats of one port leave in request order. R beats of the two
 ports and of local answers are interleaved beat by beat, but a burst of at

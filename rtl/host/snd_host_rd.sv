@@ -153,15 +153,16 @@ module snd_host_rd
   logic [BURST_OFF_W-1:0] spl_mend;
   logic [            5:0] spl_nlines;
   logic                   spl_done;
+  logic [RING_LINE_W-1:0] alloc_line;
+
+  // The free pointer only feeds the bound checker's ring use assertions. The AR
+  // cap keeps ring use well below LINES, so no request waits for ring room.
   logic [     RPTR_W-1:0] ring_alloc_q;
   logic [     RPTR_W-1:0] ring_free_q;
-  logic [     RPTR_W-1:0] ring_room;
-  logic [RING_LINE_W-1:0] alloc_line;
 
   assign ent       = issue_q[IDX_W-1:0];
   assign spl_has   = (issue_q != tail_q);
   assign spl_cur   = spl_fresh_q ? {1'b0, rt_addr[ent][11:0]} : spl_cur_q;
-  assign ring_room = RPTR_W'($unsigned(LINES)) - (ring_alloc_q - ring_free_q);
 
   always_comb begin
     alloc_line             = '0;
@@ -215,7 +216,7 @@ module snd_host_rd
 
   // Entries answered by containment need no request
   assign spl_skip  = spl_has && (cut || rt_cont[ent]);
-  assign spl_valid = spl_has && !cut && !rt_cont[ent] && (RPTR_W'(spl_nlines) <= ring_room);
+  assign spl_valid = spl_has && !cut && !rt_cont[ent];
 
   // ===========================================================================
   // R engine
