@@ -178,10 +178,6 @@ package snd_pkg;
     return hdr[DW1+16+:16];
   endfunction
 
-  function automatic logic [7:0] hdr_req_tag(input logic [TLP_HDR_W-1:0] hdr);
-    return hdr[DW1+8+:8];
-  endfunction
-
   function automatic logic [3:0] hdr_last_be(input logic [TLP_HDR_W-1:0] hdr);
     return hdr[DW1+4+:4];
   endfunction
@@ -202,10 +198,6 @@ package snd_pkg;
   endfunction
 
   // Completion header
-  function automatic logic [15:0] hdr_cpl_id(input logic [TLP_HDR_W-1:0] hdr);
-    return hdr[DW1+16+:16];
-  endfunction
-
   function automatic logic [2:0] hdr_cpl_status(input logic [TLP_HDR_W-1:0] hdr);
     return hdr[DW1+13+:3];
   endfunction
