@@ -179,10 +179,10 @@ label.
    * - Host reads, owed-beat cap, read table and completion ring
      - ``host_read.host_memory_reads``, ``test_containment.both_ports_contained_at_cap``,
        ``test_containment.hang_during_tag_exhaustion``, ``config_requests.ecam_crs``,
-       ``test_cov_tracker.eight_completions_per_read``
+       ``test_cov_tracker.eight_completions_per_read``, ``test_cov_depth.long_read_ring_use_bound``
      - ``snd_host_bridge_cov.c_owed_cap_reached``, ``snd_host_bridge_cov.c_owed_cap_exact``,
        ``snd_host_bridge_cov.c_long_burst_alone``, ``snd_host_bridge_cov.c_read_table_full``,
-       ``snd_host_bridge_cov.c_ring_full``, ``snd_host_bridge_cov.c_crs_retry``,
+       ``snd_host_bridge_cov.c_ring_use_max``, ``snd_host_bridge_cov.c_crs_retry``,
        ``snd_host_bridge_cov.c_flush_answers``
    * - Host writes, write-order queue and W held for P queue space
      - ``host_write``, ``test_containment.w_held_raises_host_stall``,
@@ -238,6 +238,10 @@ label.
        ``snd_regs_cov.c_mps_change_idle``, ``snd_regs_cov.c_release_written``,
        ``snd_regs_cov.c_log_clear_written``
 
+The completion ring of a port never fills, because the AR cap bounds its use
+at 129 lines (a burst of 256 beats of 8 bytes that starts at an odd 8-byte
+address), so ``c_ring_use_max`` covers that bound in place of a full ring.
+
 A port state moves only along the seven transitions of the table. DOWN and
 DRAINING reach CONTAINED only through an error that a port can raise while its
 gate is closed, which is a host stall on an AXI ID that the port still owes,
@@ -266,14 +270,6 @@ cover points hit               165 of 166              all
 4.2 Points not reached
 ----------------------
 
-``snd_host_bridge_cov.c_ring_full`` is not hit, and no test can hit it. The
-completion ring of a port holds 256 lines of 16 bytes. Lines are reserved per
-MRd and freed as the R engine takes the beats of each line, and a port owes at
-most 60 R beats, or one burst of up to 256 beats of 8 bytes taken while it
-owes nothing. The lines in use therefore stay below about 150, so the splitter
-never waits for ring room, and ``make coverage`` fails on this point until
-the ring size or the ring-room check of ``snd_host_rd.sv`` is changed.
-
 The shipped RTL has the following lines and branches that no test reaches,
 by kind:
 
@@ -288,8 +284,6 @@ by kind:
   and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
   ``snd_host_resp.sv``), where the register file already maps the unused
   encodings to legal ones,
-* ``hdr_req_tag`` and ``hdr_cpl_id`` in ``snd_pkg.sv``, which no RTL file
-  calls,
 * the hold of a non-posted request in ``snd_host_np.sv`` while the
   scheduler's NP queue is full, which cannot happen because the queue holds
   16 requests and every request holds one of the 16 tags in flight,

@@ -155,9 +155,14 @@ def unit_records(process, log):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", nargs=3, metavar=("MODULE", "TESTCASE", "SEED"))
+    parser.add_argument("--build", action="store_true", help="only build the top-level coverage model")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("SND_COV_JOBS", os.cpu_count() or 1)))
     arguments = parser.parse_args()
 
+    if arguments.build:
+        configure_top()
+        test_top.build()
+        return 0
     if arguments.sim:
         configure_top()
         module, testcase, seed = arguments.sim

@@ -1,6 +1,6 @@
 # =============================================================================
 # test_cov_depth.py
-# Full write-order queue and 32 device reads on the memory port
+# Full write-order queue, ring use bound and 32 reads on the memory port
 # =============================================================================
 
 import cocotb
@@ -8,16 +8,24 @@ from cocotb.triggers import RisingEdge
 
 from tb.common import now
 from tb.env import SYSTEM_MEMORY, Env
-from tb.tlp import make_mrd
+from tb.tlp import is_mrd, make_mrd
+
+from .cont_support import fill_region
+from .err_support import wait_for
 
 SEEDS = {
     "write_order_queue_full": [1],
     "thirty_two_reads_outstanding": [1],
+    "long_read_ring_use_bound": [1],
 }
 
 WQ_DEPTH = 16
 READS_MAX = 32
 READ_BYTES = 512
+
+# 256 beats of 8 bytes from an odd 8-byte address touch 129 ring lines
+LONG_READ_OFFSET = 0x1008
+LONG_READ_BYTES = 2048
 
 
 # =============================================================================
@@ -52,6 +60,39 @@ async def write_order_queue_full(dut):
     while not all(task.done() for task in tasks) and now() - start < 4000:
         await RisingEdge(dut.clk)
     check.expect(all(task.done() for task in tasks), "every write answered after BREADY returns")
+    await env.finish()
+
+
+# =============================================================================
+# Completion ring use
+# =============================================================================
+@cocotb.test()
+async def long_read_ring_use_bound(dut):
+    """R held: a 256-beat read from an odd 8-byte address has every MRd on TX, then returns its data."""
+    env = Env(dut)
+    await env.start()
+    check = env.checker
+    link = env.links[0]
+    data = fill_region(env, 0, 0, LONG_READ_OFFSET, LONG_READ_BYTES)
+    first = len(link.tx_log)
+    env.host.backpressure(r=1.0)
+    task = env.host.start_read(env.host_address(0, 0, LONG_READ_OFFSET), LONG_READ_BYTES, arid=1)
+
+    def requested():
+        return 4 * sum(entry.tlp.length for entry in link.tx_log[first:] if is_mrd(entry.tlp))
+
+    await wait_for(env, lambda: requested() >= LONG_READ_BYTES, 2000, "every MRd of the long read on TX")
+    check.equal(requested(), LONG_READ_BYTES, "bytes requested by the MRds of the long read")
+    await env.cycles(200)
+    check.equal(len(env.host.monitor.r_log), 0, "R handshakes with RREADY low")
+
+    env.host.backpressure()
+    start = now()
+    while not task.done() and now() - start < 4000:
+        await RisingEdge(dut.clk)
+    check.expect(task.done(), "long read answered after RREADY returns")
+    if task.done():
+        check.equal(bytes(task.result().data), data, "long read data")
     await env.finish()
 
 

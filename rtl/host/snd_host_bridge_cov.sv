@@ -25,16 +25,19 @@ module snd_host_bridge_cov
     input rkind_e                 aw_kind,
 
     // Per-port state
-    input logic [NUM_PORTS-1:0]             rd_alloc_ready,
-    input logic [NUM_PORTS-1:0]             ar_cap_ok,
-    input logic [NUM_PORTS-1:0][OWED_W-1:0] rd_owed,
-    input logic [NUM_PORTS-1:0]             ring_wait,
-    input logic [NUM_PORTS-1:0]             wq_alloc_ready,
-    input logic [NUM_PORTS-1:0]             rty_valid,
-    input logic [NUM_PORTS-1:0]             flushing,
-    input logic [NUM_PORTS-1:0]             w_held,
-    input logic [NUM_PORTS-1:0]             stall
+    input logic [NUM_PORTS-1:0]                rd_alloc_ready,
+    input logic [NUM_PORTS-1:0]                ar_cap_ok,
+    input logic [NUM_PORTS-1:0][   OWED_W-1:0] rd_owed,
+    input logic [NUM_PORTS-1:0][RING_LINE_W:0] ring_used,
+    input logic [NUM_PORTS-1:0]                wq_alloc_ready,
+    input logic [NUM_PORTS-1:0]                rty_valid,
+    input logic [NUM_PORTS-1:0]                flushing,
+    input logic [NUM_PORTS-1:0]                w_held,
+    input logic [NUM_PORTS-1:0]                stall
 );
+
+  // Most ring lines a port can hold, 256/2 + 1
+  localparam int RING_USE_MAX = (1 << AXI_LEN_W) / 2 + 1;
 
   // ===========================================================================
   // Reads
@@ -54,8 +57,11 @@ module snd_host_bridge_cov
   c_read_table_full :
   cover property (@(posedge clk) disable iff (!rst_n) rd_alloc_ready != '1);
 
-  c_ring_full :
-  cover property (@(posedge clk) disable iff (!rst_n) ring_wait != '0);
+  // The AR cap keeps the ring from filling, so the point is its bound instead,
+  // a burst of 256 beats of 8 bytes from an odd 8-byte address
+  c_ring_use_max :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (int'(ring_used[0]) == RING_USE_MAX) || (int'(ring_used[1]) == RING_USE_MAX));
 
   c_crs_retry :
   cover property (@(posedge clk) disable iff (!rst_n) rty_valid != '0);
@@ -122,9 +128,9 @@ bind snd_host_bridge snd_host_bridge_cov u_cov (
     .rd_alloc_ready(rd_alloc_ready),
     .ar_cap_ok(ar_cap_ok),
     .rd_owed(rd_owed),
-    .ring_wait({
-      g_port[1].u_rd.spl_has && !g_port[1].u_rd.spl_skip && !g_port[1].u_rd.spl_valid,
-      g_port[0].u_rd.spl_has && !g_port[0].u_rd.spl_skip && !g_port[0].u_rd.spl_valid
+    .ring_used({
+      g_port[1].u_rd.ring_alloc_q - g_port[1].u_rd.ring_free_q,
+      g_port[0].u_rd.ring_alloc_q - g_port[0].u_rd.ring_free_q
     }),
     .wq_alloc_ready(wq_alloc_ready),
     .rty_valid(rty_valid),
