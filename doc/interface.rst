@@ -875,8 +875,10 @@ with ``p`` the port).
    * - ``g_port[p].u_rx_check.u_post_buf.u_even_bank`` and ``u_odd_bank``
      - 64 x 128
      - macro
-     - a read takes two halves, and the bank of the upper half is not read
-       when that half lies past the end of the TLP and is being written
+     - a line is read only when its first half holds payload of a released
+       TLP, so the extra last beat of a burst that starts at a high lane
+       reads nothing, and the bank of the second half is not read when that
+       half lies past the end of the TLP and is being written
    * - ``u_us_dma.u_rd.u_staging``
      - 512 x 256
      - macro

@@ -75,6 +75,7 @@ module snd_dma_wr
   logic    [   WR_BEAT_W-1:0] beat;
   logic                       beat_last;
   logic                       issue;
+  logic                       line_needed;
   logic    [  MEM_STRB_W-1:0] beat_strb;
 
   logic                       read_valid;
@@ -179,13 +180,19 @@ module snd_dma_wr
   assign beat_last = (beat == order.cmd.beats_m1);
   assign order_pop = issue && beat_last;
 
+  // A burst that starts at a high lane can take one beat more than it has
+  // lines in the buffer, and that last beat needs only the previous line.
+  // Its read is skipped, because both of its halves lie past the TLP and RX
+  // can be writing either of them.
+  assign line_needed = ({beat, 3'd0} < order.cmd.dws);
+
   always_comb begin
     rd_en   = '0;
     rd_half = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rd_half[p] = order.cmd.base + PRX_HALF_W'({beat, 1'b0});
     end
-    rd_en[order.port] = issue;
+    rd_en[order.port] = issue && line_needed;
   end
 
   // Strobes at the address lanes
@@ -233,7 +240,8 @@ module snd_dma_wr
   // ===========================================================================
   // Payload sits packed from the buffer half, so each beat joins the line just
   // read with the previous one. Beat 0 takes garbage below its first lane,
-  // which carries no strobe.
+  // and a last beat without a read takes the held RAM output from the first
+  // lane up. Neither carries a strobe.
   assign read_line = rd_data[read_port];
   assign line_pair = {read_line, prev_line};
 

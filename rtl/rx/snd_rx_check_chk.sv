@@ -67,6 +67,7 @@ module snd_rx_check_chk
   logic [FC_DATA_W-1:0] pd_balance;
   logic [ FC_HDR_W-1:0] nph_balance;
   logic [   HALF_W-1:0] write_offset;
+  logic [   HALF_W-1:0] read_age;
   logic [     PD_W-1:0] pd_free;
 
   // ===========================================================================
@@ -100,6 +101,7 @@ module snd_rx_check_chk
   assign nph_balance    = nph_alloc - nph_rcvd + np_outstanding;
   assign write_offset   = buf_wr_half - next_base;
   assign pd_free        = PD_W'(HALVES) - pd_used;
+  assign read_age       = next_base - post_half - 1'b1;
 
 `ifndef FORMAL
   // ===========================================================================
@@ -147,9 +149,11 @@ module snd_rx_check_chk
   a_write_in_free_space :
   assert property (@(posedge clk) disable iff (!rst_n) buf_wr_en |-> PD_W'(write_offset) < pd_free);
 
-  // Only the upper half of a read may be the half being written
-  a_read_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) post_rd && buf_wr_en |-> post_half != buf_wr_half);
+  // Every read starts at a payload half, which lies in a released TLP not yet
+  // freed and so never at a half being written. Only the second half of a
+  // read can lie past its TLP, and the buffer then skips that bank's read.
+  a_read_in_released :
+  assert property (@(posedge clk) disable iff (!rst_n) post_rd |-> PD_W'(read_age) < pd_used);
 
   // ===========================================================================
   // Credits
