@@ -39,12 +39,10 @@ BUILD_ARGS = [
 for file_list in FILE_LISTS:
     BUILD_ARGS += ["-f", file_list]
 
-# Tests that fail because of a listed known issue of the design
-KNOWN_ISSUES = {
-    "random_traffic": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
-    "random_errors": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
-    "reset_pulses_under_traffic": "seed 2: receive checker a_read_not_written, as random_traffic",
-}
+# Cases that fail because of a listed known issue of the design, keyed by case
+# (module.test.sSEED) so that the other seeds of a test still count. A listed
+# case that passes is reported, so that its entry is removed.
+KNOWN_ISSUES = {}
 
 
 # =============================================================================
@@ -240,10 +238,16 @@ def _params():
     params = []
     for case in CASES:
         marks = []
-        if case[1] in KNOWN_ISSUES:
-            marks.append(pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[case[1]]))
+        if _case_id(case) in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[_case_id(case)]))
         params.append(pytest.param(case, id=_case_id(case), marks=marks))
     return params
+
+
+def test_known_issues_name_cases():
+    """A known issue whose case no longer exists would hide nothing and is an error."""
+    unknown = sorted(set(KNOWN_ISSUES) - {_case_id(case) for case in CASES})
+    assert not unknown, f"KNOWN_ISSUES names no discovered case: {unknown}"
 
 
 @pytest.fixture(scope="session")
