@@ -88,7 +88,7 @@ def run_top_case(case):
         "name": case_id(case),
         "passed": passed,
         "reason": reason,
-        "known_issue": test_top.KNOWN_ISSUES.get(case[1], ""),
+        "known_issue": test_top.KNOWN_ISSUES.get(case_id(case), ""),
         "data": [data.name] if passed else [],
         "seconds": round(elapsed, 1),
     }
