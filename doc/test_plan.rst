@@ -254,18 +254,24 @@ trigger.
 4.1 Figures
 -----------
 
-The figures of the latest run are given in the following table. The run was
-``make test`` on the coverage build followed by ``make coverage``, which
-reused its data and merged 123 data files (120 top-level test cases and the
-three unit testbenches).
+The figures of the latest run of ``make coverage`` are given in the following
+table. It ran ``COV_JOBS=4`` on the eight-core build machine while other jobs
+kept its load between 20 and 40, passed all 157 test cases (154 top-level
+cases and the three unit testbenches) and merged their 157 data files. The
+run took 887 s from start to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
-line coverage, shipped RTL     95.0 % (551 of 580)     at least 90 %
-branch coverage, shipped RTL   99.0 % (818 of 826)     at least 90 %
-cover points hit               165 of 166              all
+line coverage, shipped RTL     95.3 % (553 of 580)     at least 90 %
+branch coverage, shipped RTL   99.2 % (817 of 824)     at least 90 %
+cover points hit               166 of 166              all
 =============================  ======================  ==============
+
+``make coverage`` prints the count of every cover point. Eighteen points are
+hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
+``c_partial_cpl_at_expiry``, ``c_rx_mrdlk``, ``c_rx_cpl_locked`` and 13 of the
+42 error and trigger pairs of ``snd_containment_cov``.
 
 4.2 Points not reached
 ----------------------
