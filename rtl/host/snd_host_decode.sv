@@ -28,7 +28,8 @@ module snd_host_decode
   logic                 ecam_shape_ok;
   logic                 win_any;
   logic                 win_port;
-  logic [         51:0] win_offset;
+  logic [         51:0] win_page;
+  logic [         51:0] page_moved [HITS];
   logic                 cfg_any;
   logic                 cfg_port;
   logic                 cfg_type1;
@@ -49,15 +50,23 @@ module snd_host_decode
     end
   end
 
+  // Every window translates the page in parallel with its compare, so the
+  // adder does not follow the compare and the priority select.
   always_comb begin
-    win_any    = 1'b0;
-    win_port   = 1'b0;
-    win_offset = '0;
+    for (int i = 0; i < HITS; i++) begin
+      page_moved[i] = 52'(addr[39:12]) + port_cfg[i/NUM_WINDOWS].win[i%NUM_WINDOWS].offset;
+    end
+  end
+
+  always_comb begin
+    win_any  = 1'b0;
+    win_port = 1'b0;
+    win_page = '0;
     for (int i = HITS - 1; i >= 0; i--) begin
       if (win_hit[i]) begin
-        win_any    = 1'b1;
-        win_port   = (i >= NUM_WINDOWS);
-        win_offset = port_cfg[i/NUM_WINDOWS].win[i%NUM_WINDOWS].offset;
+        win_any  = 1'b1;
+        win_port = (i >= NUM_WINDOWS);
+        win_page = page_moved[i];
       end
     end
   end
@@ -108,7 +117,7 @@ module snd_host_decode
       end
     end else if (win_any) begin
       dec.port = win_port;
-      dec.addr = {24'd0, addr} + {win_offset, 12'd0};
+      dec.addr = {win_page, addr[11:0]};
     end else begin
       dec.local_ans = 1'b1;
     end
