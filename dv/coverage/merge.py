@@ -67,9 +67,11 @@ def data_files():
 def read_points(path):
     """Points of one file as (fields, count), fields in file order."""
     points = []
-    for line in path.read_text(errors="replace").splitlines():
-        if not line.startswith("C '"):
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), start=1):
+        if line.startswith("#") or not line.strip():
             continue
+        if not line.startswith("C '") or "' " not in line:
+            raise SystemExit(f"coverage: unparsed line {number} of {path}")
         key, count = line[3:].rsplit("' ", 1)
         points.append((dict(FIELD.findall(key)), int(count)))
     return points
