@@ -76,6 +76,12 @@ module snd_containment_chk
       trigger[p] |=> gate[p] && !active[p] && link_disable[p]
     );
 
+    a_contain_state :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      trigger[p] && state[p] != PST_CONTAINED |=> state[p] == PST_CONTAINED && link_disable[p]
+    );
+
     a_gate_is_state :
     assert property (
       @(posedge clk) disable iff (!rst_n)
@@ -91,6 +97,12 @@ module snd_containment_chk
       state[p] == PST_NORMAL ##1 state[p] != PST_NORMAL |-> flush[p]
     );
 
+    a_flush_only_leaving :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      flush[p] |-> $past(state[p]) == PST_NORMAL && state[p] != PST_NORMAL
+    );
+
     a_surprise_down :
     assert property (
       @(posedge clk) disable iff (!rst_n)
@@ -102,7 +114,11 @@ module snd_containment_chk
     // Link hold-down
     // =========================================================================
     a_disable_after_reset :
-    assert property (@(posedge clk) !rst_n |=> link_disable[p] && state[p] == PST_DOWN && gate[p]);
+    assert property (
+      @(posedge clk)
+      !rst_n |=> link_disable[p] && state[p] == PST_DOWN && gate[p] && !active[p] && !flush[p] &&
+                 !link_up[p]
+    );
 
     a_hold_until_low :
     assert property (
@@ -121,6 +137,18 @@ module snd_containment_chk
       @(posedge clk) disable iff (!rst_n)
       link_disable[p] && state[p] == PST_CONTAINED && !seen_release[p] && !release_port[p]
         |=> link_disable[p]
+    );
+
+    a_down_after_hold :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      link_disable[p] ##1 !link_disable[p] |-> state[p] == PST_DOWN
+    );
+
+    a_contained_until_hold_over :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      state[p] == PST_CONTAINED |=> state[p] == PST_CONTAINED || !link_disable[p]
     );
 
     a_normal_from_down :

@@ -191,6 +191,7 @@ module snd_us_dma_chk
 
   // W beats per burst against AWLEN, bursts in AW order from first presentation
   logic [AXI_LEN_W-1:0] aw_len_q    [AW_QUEUE];
+  logic [ MEM_ID_W-1:0] aw_id_q     [AW_QUEUE];
   logic [          6:0] aw_wr;
   logic [          6:0] aw_rd;
   logic                 aw_shown;
@@ -211,6 +212,7 @@ module snd_us_dma_chk
       aw_shown <= m_axi_awvalid && !m_axi_awready;
       if (aw_first) begin
         aw_len_q[aw_wr[5:0]] <= m_axi_awlen;
+        aw_id_q[aw_wr[5:0]]  <= m_axi_awid;
         aw_wr                <= aw_wr + 1'b1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
@@ -241,6 +243,49 @@ module snd_us_dma_chk
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> outstanding != '0);
+
+  // ===========================================================================
+  // Nothing of a gated port first presented
+  // ===========================================================================
+  // Every output register loads from the gate of the cycle before, so a
+  // transfer first presented in cycle t needs the gate low in cycle t-1.
+  // The containment unit raises the gate in cycle d+1 for a detection in
+  // cycle d, which gives the d+2 rule of the port.
+  logic ar_shown;
+  logic w_shown;
+  logic msi_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_shown <= 1'b0;
+      w_shown  <= 1'b0;
+      msi_held <= 1'b0;
+    end else begin
+      ar_shown <= m_axi_arvalid && !m_axi_arready;
+      w_shown  <= m_axi_wvalid && !m_axi_wready;
+      msi_held <= msi_valid && !msi_ready;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gate
+    a_gate_aw :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aw_first && (m_axi_awid == MEM_ID_W'(p)) |-> !$past(gate[p]));
+
+    a_gate_ar :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !ar_shown && ((m_axi_arid >> SLOT_W) == MEM_ID_W'(p)) |-> !$past(gate[p]));
+
+    // W beats still owed to an issued AW go out without strobes
+    a_gate_w_strobe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !w_shown && (aw_id_q[aw_rd[5:0]] == MEM_ID_W'(p)) && $past(gate[p])
+        |-> (m_axi_wstrb == '0));
+
+    a_gate_msi :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      msi_valid && !msi_held && (msi_port == PORT_W'(p)) |-> !$past(gate[p]));
+  end
 
   // ===========================================================================
   // Fences

@@ -40,6 +40,7 @@ module snd_host_bridge_chk
     input logic [  NUM_PORTS:0] aw_dest,
     input logic [HOST_ID_W-1:0] aw_id,
     input logic [          1:0] r_src,
+    input rkind_e               r_kind,
     input logic [          1:0] b_src,
 
     // Per-port tables
@@ -67,6 +68,7 @@ module snd_host_bridge_chk
     input logic    [NUM_PORTS-1:0]             beat_valid,
     input rbeat_t  [NUM_PORTS-1:0]             beat,
     input logic    [NUM_PORTS-1:0]             beat_take,
+    input logic    [NUM_PORTS-1:0]             rt_empty,
 
     // Local answers and W path queues
     input logic                         lrd_alloc_valid,
@@ -159,6 +161,28 @@ module snd_host_bridge_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(p_valid));
+
+  // ===========================================================================
+  // No completion data of a cut port first presented on R
+  // ===========================================================================
+  // The R register loads from the port state of the cycle before, so a data
+  // beat first presented in cycle t needs the port usable in cycle t-1. A
+  // beat of a cut port carries the contained response instead.
+  logic r_shown;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_shown <= 1'b0;
+    end else begin
+      r_shown <= rvalid && !rready;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gate
+    a_gate_r_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rvalid && !r_shown && (r_src == 2'($unsigned(p))) && $past(cut[p]) |-> (r_kind != RK_DATA));
+  end
 
   // ===========================================================================
   // Owed-beat cap
@@ -350,6 +374,13 @@ module snd_host_bridge_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       rty_valid[p] |-> live[head] && !met_cut[head] && (rty_req[p].entry == head));
 
+    // Free and empty as the record has them, so no entry is lost
+    a_rt_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_ready[p] == (live != '1));
+
+    a_rt_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) rt_empty[p] == (live == '0));
+
     a_rt_contained :
     assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid[p] && (met_cut[head] || cut[p]) |-> (beat[p].kind == contained));
@@ -387,6 +418,7 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .aw_dest(aw_dest),
     .aw_id(aw_id_q),
     .r_src(u_resp.r_src_q),
+    .r_kind(u_resp.r_kind_q),
     .b_src(u_resp.b_src_q),
     .rd_alloc_valid(rd_alloc_valid),
     .rd_alloc_ready(rd_alloc_ready),
@@ -413,6 +445,7 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .beat_valid(beat_valid),
     .beat(beat),
     .beat_take(beat_take),
+    .rt_empty(rd_empty),
     .lrd_alloc_valid(lrd_alloc_valid),
     .lrd_ready(lrd_ready),
     .lwr_alloc_valid(lwr_alloc_valid),
