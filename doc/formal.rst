@@ -8,8 +8,8 @@ Sanderling-RC Formal Proofs
 SymbiYosys proves the block invariants that simulation reaches least often:
 posted ordering in the downstream scheduler, tag ownership in the completion
 tracker, ownership of the host read table and of the DMA staging slots,
-credit limits in both directions, and the containment gate. Each
-proof reads one unit, its bound checker and a harness from ``formal/`` with
+credit limits in both directions, and the containment gate at the
+containment unit's outputs. Each proof reads one unit, its bound checker and a harness from ``formal/`` with
 ``read_slang -D FORMAL``. The harness instantiates the unit with its
 interfaces, drives every input freely, constrains the environment with
 ``assume`` as the interface specification describes it, and holds the
@@ -26,17 +26,18 @@ their sizes as parameters with the package values as defaults, and their
 harnesses set them small so that every pool fills, drains and wraps inside
 the proof. The host and DMA proofs run at the shipped sizes as well
 (sections 3.2, 3.5 and 3.6). The containment unit is proved at the package
-size. Where induction did not close within the time limit, the proof is
-bounded and its depth is stated.
+size. Every proof closes by induction or by PDR, so none is bounded. Only the
+cover runs have a depth, and section 3 gives the step at which each of their
+cover points is reached.
 
 ``make formal`` runs ``formal/run.sh``, which runs every ``formal/*.sby`` in
 ``build/formal/`` with a limit of 330 seconds each (``FORMAL_ONLY`` selects
 proofs by name). It prints one line per proof (name, mode, engine, depth,
 result, seconds), then ``N passed, M failed`` with the total time. The depth
 is the induction length for ``prove`` (a dash for ``abc pdr``), the bound
-for ``bmc`` and the search depth for ``cover``. A proof passes only when sby reports PASS and exits
-with zero. A failure, an undecided induction, an error, a missing status, a
-time-out or a missing tool fails the run. A failing line shows ``cex@S`` in
+for ``bmc`` and the search depth for ``cover``. A proof passes only when sby
+reports PASS and exits with zero. A failure, an undecided induction, an
+error, a missing status, a time-out or a missing tool fails the run. A failing line shows ``cex@S`` in
 place of the depth, with S the step of the first failing assertion. A cover
 run passes when every cover statement of its harness is reached within its
 depth.
@@ -101,15 +102,25 @@ rx_reach       ``snd_rx_check``     Cover: every header credit is taken, a TLP  
                                     and a stored write of several beats is
                                     freed.
 cont_gate      ``snd_containment``  Gate and inactive in the cycle after a      ``a_gate_after_trigger``,
-                                    trigger, contained with ``link_disable``    ``a_gate_is_state``,
-                                    after a containing event, flush as one      ``a_flush_pulse``,
-                                    pulse on leaving NORMAL, surprise link      ``a_surprise_down``,
-                                    down, ``link_disable`` held until the link  ``a_hold_until_low``,
-                                    was low, the drain ended and, for a         ``a_hold_until_drained``,
-                                    contained port, release was written,        ``a_hold_until_release``,
-                                    NORMAL only from DOWN, status bits set and  ``a_normal_from_down``,
-                                    sticky.                                     ``a_status_set``,
-                                                                                ``a_status_sticky``
+                                    trigger, contained with ``link_disable``    ``a_contain_state``,
+                                    after a containing event, flush as one      ``a_gate_is_state``,
+                                    pulse exactly when leaving NORMAL,          ``a_flush_pulse``,
+                                    surprise link down, ``link_disable`` held   ``a_flush_on_leaving_normal``,
+                                    until the link was low, the drain ended     ``a_flush_only_leaving``,
+                                    and, for a contained port, release was      ``a_surprise_down``,
+                                    written, DOWN when it falls, CONTAINED      ``a_hold_until_low``,
+                                    left only then, NORMAL only from DOWN and   ``a_hold_until_drained``,
+                                    with the link up, ``link_up`` only after    ``a_hold_until_release``,
+                                    ``dl_up``, a pending release only while     ``a_down_after_hold``,
+                                    contained, status bits set and sticky,      ``a_contained_until_hold_over``,
+                                    reset values.                               ``a_normal_from_down``,
+                                                                                ``a_up_when_allowed``,
+                                                                                ``a_normal_link``,
+                                                                                ``a_link_up_needs_dl_up``,
+                                                                                ``a_release_pending_contained``,
+                                                                                ``a_status_set``,
+                                                                                ``a_status_sticky``,
+                                                                                ``a_disable_after_reset``
 host_reads     ``snd_host_rd``      With 4 entries and 16 ring lines, an entry  ``a_rt_alloc_free``,
                                     is allocated only when free, its R beats    ``a_rt_beat_live``,
                                     carry its ID and end with RLAST on its      ``a_rt_beat_id``,
@@ -117,7 +128,9 @@ host_reads     ``snd_host_rd``      With 4 entries and 16 ring lines, an entry  
                                     allocation order, requests are issued       ``a_rt_order``,
                                     once and never for a contained entry, and   ``a_rt_issue_once``,
                                     an entry met by containment answers with    ``a_rt_retry_head``,
-                                    the contained response.                     ``a_rt_contained``
+                                    the contained response. The table is free   ``a_rt_contained``,
+                                    and empty exactly as the record has it.     ``a_rt_ready``,
+                                                                                ``a_rt_empty``
 host_shipped   ``snd_host_rd``      As ``host_reads`` at the shipped sizes of   as ``host_reads``
                                     16 entries and 256 ring lines.
 host_reach     ``snd_host_rd``      Cover: table full, full again after a       none
@@ -146,8 +159,11 @@ dma_reach      ``snd_dma_rdq``,     Cover: all slots held, full again after a   
 cont_bound     ``snd_containment``  From its ports only: gated and inactive in  ``a_gate_after_trigger``,
                                     the cycle after a trigger, flushed in the   ``a_gate_is_state``,
                                     cycle after a surprise link down, gated     ``a_flush_pulse``,
-                                    while out of NORMAL, one flush pulse on     ``a_surprise_down``
-                                    leaving NORMAL, gated after reset.
+                                    while out of NORMAL, one flush pulse on     ``a_flush_on_leaving_normal``,
+                                    leaving NORMAL, active only with the link   ``a_flush_only_leaving``,
+                                    up, gated after reset.                      ``a_surprise_down``,
+                                                                                ``a_normal_link``,
+                                                                                ``a_disable_after_reset``
 =============  ===================  ==========================================  ====================================
 
 3. Method
@@ -308,25 +324,54 @@ halves has been freed, with the buffer empty again, at step 8.
 The containment unit has no immediate forms in its checker, so the harness
 states the properties from sections 9.2 and 9.3 of the interface
 specification, with its own record of the hold-down conditions since
-``link_disable`` last rose.
+``link_disable`` last rose. Both containment proofs run at the package size
+of two ports by ``abc pdr``, so they are unbounded.
 
-``cont_bound`` reads only the unit's ports, so it holds for any release rule.
-It proves that the port is gated and inactive in cycle d+1 for a trigger in
-cycle d. The units gate their new AXI presentations on ``gate``, and the
-top-level containment tests check at the pins that no transfer of the port
-is first presented from cycle d+2 on, as section 9.2 of the interface
-specification requires.
+The 2-cycle rule of section 9.2 is split at the unit's ``gate`` output.
+``cont_bound`` reads only the unit's ports, so it holds for any release
+rule. It proves that the port is gated and inactive in cycle d+1 for a
+trigger in cycle d and stays gated while it is out of NORMAL. The second
+half, that no transfer of a port is first presented at AXI from the cycle
+after its gate rose, is not proved. It is checked in every simulation by the
+assertions in the following table, which together with ``cont_bound`` give
+the rule of no first presentation from cycle d+2 on.
 
-The 128-cycle answer of section 9.4 is not proved. It is checked in every
-simulation by ``a_contained_answered`` in the top-level checker. The check
-starts at the flush of a contained port (detection plus one cycle) when
-RREADY and BREADY are high and every accepted write has its W data in, and it
-stops when RREADY or BREADY falls or the port returns to NORMAL. It fails
-when the host bridge still holds a request of the port (its ``idle`` is low)
-128 cycles after detection, or 128 cycles plus the burst length when the
-port owes more than 60 beats. In the top-level suite it is exercised by the
-containment tests, where the slowest case was answered 127 cycles after
-detection.
+====================  =======================  ==========================================
+Assertion             Checker                  Rule
+====================  =======================  ==========================================
+``a_gate_aw``         ``snd_us_dma_chk``       No AW of the port first presented in the
+                                               cycle after its gate was high.
+``a_gate_ar``         ``snd_us_dma_chk``       The same for an AR, whose ARID carries
+                                               the port above the slot number.
+``a_gate_w_strobe``   ``snd_us_dma_chk``       A W beat first presented in the cycle
+                                               after the gate of its burst's port was
+                                               high carries no strobe. The port is
+                                               taken from the AW, in AW order.
+``a_gate_msi``        ``snd_us_dma_chk``       No MSI of the port first presented in the
+                                               cycle after its gate was high.
+``a_gate_r_data``     ``snd_host_bridge_chk``  No R beat with completion data of the
+                                               port first presented in the cycle after
+                                               the port was gated or inactive. Such a
+                                               beat carries the contained response.
+====================  =======================  ==========================================
+
+Each of these assertions was seen to fail once against deliberate faults in
+a scratch copy, in which the gate was left out of the AW, AR, W strobe and
+MSI paths and out of the R response kind, with a memory port or interrupt
+stream held back across the detection. The same cases passed on the
+unchanged design.
+
+The 128-cycle answer of section 9.4 is not proved either. It is checked in
+every simulation by ``a_contained_answered`` in the top-level checker. The
+check starts at the flush of a contained port (detection plus one cycle)
+when RREADY and BREADY are high and every accepted write has its W data in,
+and it stops when RREADY or BREADY falls or the port returns to NORMAL. It
+fails when the host bridge still holds a request of the port (its ``idle``
+is low) 128 cycles after detection, or 128 cycles plus the burst length when
+the port owes more than 60 beats. In the containment tests of
+``make test-top`` the slowest answers came 121 cycles after detection with
+both ports contained at the owed-beat cap and 125 cycles after detection
+with the R channel shared with local answers.
 
 3.5 Host read table
 -------------------
@@ -504,9 +549,12 @@ The proofs leave out the following:
   same rests on the size parameters changing only depths and widths
   (sections 3.1 and 3.3), on the one ordering run at the shipped sizes, and
   on simulation.
-- Liveness is not proved: that every allocated tag is eventually released
-  is checked by ``a_alloc_ends`` in simulation, and that a contained port
-  is answered within 128 cycles by ``a_contained_answered`` (section 3.4).
+- Liveness is not proved. That every allocated tag is eventually released
+  is checked at the end of every simulation by ``a_alloc_ends``, and that a
+  contained port is answered within 128 cycles by ``a_contained_answered``
+  (section 3.4).
+- The step from the containment gate to the AXI pins is not proved. It is
+  checked in every simulation by the ``a_gate_*`` assertions (section 3.4).
 - The scheduler's transmit stall timers, the tracker's timeout values
   against the tick, byte-count checks, the exact release line counts and
   ring contents, the host bridge's owed-beat count and ring line status, the
