@@ -453,44 +453,43 @@ staging slots  The AR arbiter grants only a request. Memory returns a beat
 5.1 Latest run
 --------------
 
-The results of ``make formal`` are given in the following table. The depth
-is the induction length for ``prove`` with ``smtbmc``, the bound for
-``bmc`` and the search depth for ``cover``. The times were measured on a
-shared 8-thread host under load from other builds (load average above 30),
+The results of the latest ``make formal`` run on the merged tree are given
+in the following table. The depth is the induction length for ``prove``
+with ``smtbmc``, none for ``abc pdr``, and the search depth for ``cover``.
+Sizes are those set by the harness (section 3). The times were measured on
+a shared 8-thread host under load from other builds (load average near 30),
 so they vary from run to run.
 
-=============  =====  ================  ======  ======  ========
-Proof          Mode   Engine            Depth   Result  Time (s)
-=============  =====  ================  ======  ======  ========
-cont_bound     prove  abc pdr           none    pass    1
-cont_gate      prove  abc pdr           none    pass    1
-dma_reach      cover  smtbmc bitwuzla   16      pass    7
-dma_shipped    prove  smtbmc bitwuzla   2       pass    6
-dma_slots      prove  smtbmc bitwuzla   2       pass    2
-host_reach     cover  smtbmc bitwuzla   12      pass    4
-host_reads     prove  smtbmc bitwuzla   2       pass    3
-host_shipped   prove  smtbmc bitwuzla   2       pass    27
-rx_credits     prove  smtbmc bitwuzla   1       pass    19
-rx_reach       cover  smtbmc bitwuzla   9       pass    13
-rx_window      prove  smtbmc bitwuzla   2       pass    25
-sched_chk      prove  smtbmc bitwuzla   2       pass    52
-sched_credit   prove  smtbmc bitwuzla   3       pass    20
-sched_order    prove  smtbmc bitwuzla   3       pass    12
-sched_reach    cover  smtbmc bitwuzla   8       pass    16
-tracker_reach  cover  smtbmc bitwuzla   16      pass    6
-tracker_tags   prove  smtbmc bitwuzla   2       pass    21
-=============  =====  ================  ======  ======  ========
+=============  ===================================  =====================  =====  =====  ===============  ======  ========
+Proof          Unit                                 Sizes                  Mode   Depth  Engine           Result  Time (s)
+=============  ===================================  =====================  =====  =====  ===============  ======  ========
+cont_bound     ``snd_containment``                  2 ports                prove  none   abc pdr          pass    1
+cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    1
+dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    6
+dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    7
+dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    2
+host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    3
+host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    2
+host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    30
+rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    14
+rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    9
+rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    34
+sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    56
+sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    21
+sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    10
+sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    18
+tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    5
+tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    20
+=============  ===================================  =====================  =====  =====  ===============  ======  ========
 
-The latest run ends with 9 passed and 0 failed in 267 s, of which the
-scheduler and receive proofs take 157 s. Every scheduler and receive proof
-is unbounded, and the two cover runs reach every cover point. A bounded
-proof of depth D covers every behaviour of the first D cycles after reset.
-
-The rows of ``cont_bound``, ``cont_gate``, ``dma_*``, ``host_*`` and
-``tracker_*`` come from a later run of all 17 proofs, which passed all 17
-in 231 s on the same loaded host, 78 s of it in those ten. Every one of them
-is unbounded, and the three cover runs reach every cover point. The cover runs write no trace files (``vcd off``), which keeps them
-short.
+The run ended with 17 passed and 0 failed in 243 s. No proof is bounded.
+Every ``prove`` run closed by induction or by PDR, and every cover run
+reached all of its cover points, at the steps given in section 3 for each
+harness. The cover runs write no trace files (``vcd off`` for the tracker,
+host and DMA harnesses), which keeps them short. A run of the same proofs
+on the tree before the last merge, on the same host under heavier load,
+passed all 17 in 462 s, with ``sched_chk`` the slowest at 144 s against the
+limit of 330 s.
 
 5.2 Counterexamples
 -------------------
