@@ -9,8 +9,8 @@ SymbiYosys proves the block invariants that simulation reaches least often:
 posted ordering in the downstream scheduler, tag ownership in the completion
 tracker, ownership of the host read table and of the DMA staging slots,
 credit limits in both directions, and the containment gate at the
-containment unit's outputs. Each proof reads one unit, its bound checker and a harness from ``formal/`` with
-``read_slang -D FORMAL``. The harness instantiates the unit with its
+containment unit's outputs. Each proof reads one unit, its bound checker and
+a harness from ``formal/`` with ``read_slang -D FORMAL``. The harness instantiates the unit with its
 interfaces, drives every input freely, constrains the environment with
 ``assume`` as the interface specification describes it, and holds the
 immediate assertions together with any auxiliary state they need. Harnesses
@@ -37,10 +37,10 @@ result, seconds), then ``N passed, M failed`` with the total time. The depth
 is the induction length for ``prove`` (a dash for ``abc pdr``), the bound
 for ``bmc`` and the search depth for ``cover``. A proof passes only when sby
 reports PASS and exits with zero. A failure, an undecided induction, an
-error, a missing status, a time-out or a missing tool fails the run. A failing line shows ``cex@S`` in
-place of the depth, with S the step of the first failing assertion. A cover
-run passes when every cover statement of its harness is reached within its
-depth.
+error, a missing status, a time-out or a missing tool fails the run. A
+failing line shows ``cex@S`` in place of the depth, with S the step of the
+first failing assertion. A cover run passes when every cover statement of
+its harness is reached within its depth.
 
 Two engines are used: ``abc pdr`` and ``smtbmc bitwuzla``. Yices is not
 used, because the installed Yices 2.7.0 returned a wrong model for the
@@ -359,7 +359,9 @@ Each of these assertions was seen to fail once against deliberate faults in
 a scratch copy, in which the gate was left out of the AW, AR, W strobe and
 MSI paths and out of the R response kind, with a memory port or interrupt
 stream held back across the detection. The same cases passed on the
-unchanged design.
+unchanged design. In addition, the containment tests of ``make test-top``
+check every output of the contained port at the pins from cycle d+2, with d
+estimated from the rise of ``irq_err``.
 
 The 128-cycle answer of section 9.4 is not proved either. It is checked in
 every simulation by ``a_contained_answered`` in the top-level checker. The
