@@ -12,6 +12,7 @@ export TMPDIR=/tmp
 BUILD=$(mkdir -p "${FORMAL_BUILD:-../build/formal}" && cd "${FORMAL_BUILD:-../build/formal}" && pwd)
 LIMIT=${FORMAL_LIMIT:-330}
 ONLY=${FORMAL_ONLY:-}
+JOBS=${FORMAL_JOBS:-$(nproc)}
 
 # Tools
 for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla timeout; do
@@ -44,9 +45,9 @@ passed=0
 failed=0
 total_start=$(date +%s)
 
-printf '%-14s %-6s %-16s %-6s %-10s %s\n' proof mode engine depth result seconds
-for name in "${proofs[@]}"; do
-  sby="$name.sby"
+# One proof, its table row written to $BUILD/<name>.row
+run_proof() {
+  local name=$1 sby="$1.sby" mode depth engine rc start seconds status result step
   mode=$(sed -n 's/^mode[[:space:]]*//p' "$sby" | head -1)
   depth=$(sed -n 's/^depth[[:space:]]*//p' "$sby" | head -1)
   engine=$(sed -n '/^\[engines\]/{n;p;}' "$sby" | head -1)
@@ -88,7 +89,30 @@ for name in "${proofs[@]}"; do
     [[ -n "$step" ]] && depth="cex@$step"
   fi
 
-  printf '%-14s %-6s %-16s %-6s %-10s %s\n' "$name" "${mode:-?}" "${engine:-?}" "$depth" "$result" "$seconds"
+  printf '%-14s %-6s %-16s %-6s %-10s %s\n' "$name" "${mode:-?}" "${engine:-?}" "$depth" "$result" "$seconds" \
+    > "$BUILD/$name.row"
+  echo "$result" > "$BUILD/$name.result"
+}
+
+# Proofs run up to JOBS at a time, each single-threaded in its own folder
+for name in "${proofs[@]}"; do
+  rm -f "$BUILD/$name.row" "$BUILD/$name.result"
+  while (( $(jobs -rp | wc -l) >= JOBS )); do
+    wait -n
+  done
+  run_proof "$name" &
+done
+wait
+
+printf '%-14s %-6s %-16s %-6s %-10s %s\n' proof mode engine depth result seconds
+for name in "${proofs[@]}"; do
+  if [[ -f "$BUILD/$name.row" && -f "$BUILD/$name.result" ]]; then
+    cat "$BUILD/$name.row"
+    result=$(cat "$BUILD/$name.result")
+  else
+    printf '%-14s %s\n' "$name" "no result"
+    result=none
+  fi
   if [[ "$result" == pass ]]; then
     passed=$((passed + 1))
   else

@@ -66,6 +66,8 @@ module snd_us_dma_chk
     // Internal
     input logic [OUTSTANDING_W-1:0]                     outstanding,
     input logic [    NUM_PORTS-1:0]                     wr_rd_en,
+    input logic [    NUM_PORTS-1:0][      PRX_HALF_W-1:0] wr_rd_half,
+    input worder_t                                      wr_order,
     input logic [    NUM_PORTS-1:0]                     msi_rd_en,
     input logic [    NUM_PORTS-1:0]                     ar_grant,
     input logic [    NUM_PORTS-1:0][      RD_IDX_W-1:0] walk_idx,
@@ -357,6 +359,17 @@ module snd_us_dma_chk
     a_buffer_read_owner :
     assert property (@(posedge clk) disable iff (!rst_n) !(wr_rd_en[p] && msi_rd_en[p]));
 
+    // A W-path read starts at a half that holds payload of the burst's own TLP
+    logic [PRX_HALF_W-1:0] wr_read_offset;
+    logic [PRX_HALF_W-1:0] wr_tlp_halves;
+
+    assign wr_read_offset = wr_rd_half[p] - wr_order.cmd.base;
+    assign wr_tlp_halves  = PRX_HALF_W'(((WR_DW_W + 1)'(wr_order.cmd.dws) + (WR_DW_W + 1)'(3)) >> 2);
+
+    a_wr_read_in_tlp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_rd_en[p] |-> (wr_order.port == PORT_W'(p)) && (wr_read_offset < wr_tlp_halves));
+
     // =========================================================================
     // Completion stream
     // =========================================================================
@@ -604,6 +617,8 @@ bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
     .cpl_keep          (cpl_keep),
     .outstanding       (outstanding),
     .wr_rd_en          (wr_rd_en),
+    .wr_rd_half        (wr_rd_half),
+    .wr_order          (u_wr.order),
     .msi_rd_en         (msi_rd_en),
     .ar_grant          (ar_grant),
     .walk_idx          ({g_read[1].u_rdq.walk_idx, g_read[0].u_rdq.walk_idx}),

@@ -62,6 +62,7 @@ module snd_host_bridge_chk
     input logic    [NUM_PORTS-1:0][RT_IDX_W:0] rt_head,
     input logic    [NUM_PORTS-1:0]             rt_issue_adv,
     input logic    [NUM_PORTS-1:0]             spl_valid,
+    input logic    [NUM_PORTS-1:0][         5:0] spl_lines,
     input np_req_t [NUM_PORTS-1:0]             spl_req,
     input logic    [NUM_PORTS-1:0]             rty_valid,
     input np_req_t [NUM_PORTS-1:0]             rty_req,
@@ -97,6 +98,7 @@ module snd_host_bridge_chk
 );
 
   localparam int IDS = 1 << HOST_ID_W;
+  localparam int RING_USE_MAX = (1 << AXI_LEN_W) / 2 + 1;
   localparam int DESTS = NUM_PORTS + 1;
 
   // ===========================================================================
@@ -145,6 +147,19 @@ module snd_host_bridge_chk
     assert property (@(posedge clk) disable iff (!rst_n) ring_used[p] <= (RING_LINE_W + 1)'($unsigned(
         RING_LINES
     )));
+
+    // The splitter does not wait for ring room, because the AR cap bounds the
+    // lines in use. A change of the cap or the read table that breaks the
+    // bound fails here before the ring can overflow.
+    a_ring_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spl_valid[p] |-> (ring_used[p] + (RING_LINE_W + 1)'(spl_lines[p])) <=
+                         (RING_LINE_W + 1)'($unsigned(RING_LINES)));
+
+    a_ring_use_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spl_valid[p] |-> (ring_used[p] + (RING_LINE_W + 1)'(spl_lines[p])) <=
+                         (RING_LINE_W + 1)'($unsigned(RING_USE_MAX)));
     assert property (@(posedge clk) disable iff (!rst_n) cfgwr_count[p] <= (WQ_IDX_W + 1)'($unsigned(
         WQ_DEPTH
     )));
@@ -439,6 +454,7 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .rt_head({g_port[1].u_rd.head_q, g_port[0].u_rd.head_q}),
     .rt_issue_adv({g_port[1].u_rd.issue_adv, g_port[0].u_rd.issue_adv}),
     .spl_valid(spl_valid),
+    .spl_lines({g_port[1].u_rd.spl_nlines, g_port[0].u_rd.spl_nlines}),
     .spl_req(spl_req),
     .rty_valid(rty_valid),
     .rty_req(rty_req),
