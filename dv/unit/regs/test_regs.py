@@ -12,6 +12,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
@@ -25,6 +26,8 @@ TICK_CYCLES = 80
 NUM_PORTS = 2
 ERR_BITS = 14
 SEED = 0x5A4E
+# SND_UNIT_SEED replaces the seed of the random power-up state
+POWER_UP_SEED = int(os.environ.get("SND_UNIT_SEED", str(SEED)), 0)
 
 
 # =============================================================================
@@ -190,6 +193,10 @@ def get_field(word, prefix, field):
 class Bench:
     def __init__(self, dut):
         self.dut = dut
+        # rst_n and clk take their values before the first evaluation, so the
+        # checker never samples the random power-up state at time zero.
+        dut.rst_n.value = Immediate(0)
+        dut.clk.value = Immediate(0)
         self.rng = random.Random(SEED)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
         self.apb.return_int = True
@@ -198,7 +205,7 @@ class Bench:
         self.pulses = []
         self.ticks = []
         self.drive_status_idle()
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        Clock(dut.clk, 10, unit="ns").start(start_high=False)
         cocotb.start_soon(self.monitor())
 
     def drive_status_idle(self):
@@ -716,7 +723,7 @@ def test_regs():
         test_module="test_regs",
         build_dir=BUILD,
         test_dir=BUILD,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{POWER_UP_SEED}"],
     )
 
 

@@ -9,10 +9,13 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge
 
 REPO = Path(__file__).resolve().parents[3]
 BUILD = REPO / "build" / "sched"
+# SND_UNIT_SEED replaces the seed of the random power-up state
+POWER_UP_SEED = int(os.environ.get("SND_UNIT_SEED", "0x5C4E"), 0)
 
 # -----------------------------------------------------------------------------
 # TLP headers
@@ -201,7 +204,11 @@ class Bench:
     async def start(self, clock=True):
         dut = self.dut
         if clock:
-            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+            # rst_n and clk take their values before the first evaluation, so
+            # the checker never samples the random power-up state at time zero.
+            dut.rst_n.value = Immediate(0)
+            dut.clk.value = Immediate(0)
+            Clock(dut.clk, 10, unit="ns").start(start_high=False)
         else:
             await RisingEdge(dut.clk)
         for name in ("p", "np", "cpl"):
@@ -748,7 +755,8 @@ def test_sched():
         sources=sources(),
         hdl_toplevel="snd_ds_sched_tb",
         build_dir=BUILD / "sim",
-        build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint",
+                    "-Wno-style", "-O2"],
         always=False,
     )
     runner.test(
@@ -757,6 +765,7 @@ def test_sched():
         test_dir=Path(__file__).parent,
         build_dir=BUILD / "sim",
         results_xml=str(BUILD / "results.xml"),
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{POWER_UP_SEED}"],
     )
 
 

@@ -11,6 +11,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge
 
 HERE = Path(__file__).resolve().parent
@@ -28,6 +29,8 @@ from tracker_model import (  # noqa: E402
 REQ_ID = 0x0008
 MPS = 256
 SEED = 0x7A61
+# SND_UNIT_SEED replaces the seed of the random power-up state
+POWER_UP_SEED = int(os.environ.get("SND_UNIT_SEED", str(SEED)), 0)
 
 
 # =============================================================================
@@ -85,8 +88,11 @@ class Env:
     # -------------------------------------------------------------------------
     async def start(self):
         d = self.dut
-        Clock(d.clk, 10, unit="ns").start()
-        d.rst_n.value = 0
+        # rst_n and clk take their values before the first evaluation, so the
+        # checker never samples the random power-up state at time zero.
+        d.rst_n.value = Immediate(0)
+        d.clk.value = Immediate(0)
+        Clock(d.clk, 10, unit="ns").start(start_high=False)
         d.req_id.value = REQ_ID
         d.rcb_128.value = 1 if self.rcb == 128 else 0
         d.crs_vis.value = self.crs_vis
@@ -1017,7 +1023,7 @@ def test_tracker():
         test_module="test_tracker",
         build_dir=BUILD,
         test_dir=BUILD,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{POWER_UP_SEED}"],
     )
 
 
