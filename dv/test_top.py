@@ -50,6 +50,16 @@ KNOWN_ISSUES = {
 # =============================================================================
 # Build
 # =============================================================================
+def _jobs():
+    """Parallel simulations and build jobs: SND_JOBS, or every core this process may use."""
+    value = os.environ.get("SND_JOBS", "")
+    if not value:
+        return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os.cpu_count() or 1)
+    if not value.isdigit() or int(value) < 1:
+        raise SystemExit(f"SND_JOBS must be a positive integer, not {value!r}")
+    return int(value)
+
+
 def _file_list_sources(root, path, seen=None):
     seen = set() if seen is None else seen
     sources = []
@@ -95,7 +105,7 @@ def build():
     import cocotb_tools.runner as cocotb_runner
     from cocotb_tools.runner import get_runner
 
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = _jobs()
     stamp_file = BUILD / "build.stamp"
     root = _source_root()
     stamp = _build_stamp(root)
@@ -254,8 +264,7 @@ def simulation_pool(request):
         callspec = getattr(item, "callspec", None)
         if callspec is not None and "case" in callspec.params and item.name.startswith("test_top_level"):
             wanted.append(callspec.params["case"])
-    workers = max(1, min(8, os.cpu_count() or 1))
-    executor = ThreadPoolExecutor(max_workers=workers)
+    executor = ThreadPoolExecutor(max_workers=_jobs())
     futures = {case: executor.submit(launch, *case) for case in wanted}
     yield futures
     executor.shutdown(wait=True)
