@@ -14,6 +14,13 @@ PIP_PKGS  := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-pcie==0.2.16 \
 
 export TMPDIR ?= /tmp
 
+# Every Verilator build goes through one compiler cache when ccache is
+# installed, because the Verilator runtime files compile alike in each bench,
+# each copy of the mutation run and the top level.
+export OBJCACHE         ?= $(notdir $(shell command -v ccache))
+export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := true
+
 .PHONY: all setup lint format test test-unit test-top elab model synth clean
 
 all: lint test elab
@@ -41,10 +48,20 @@ format:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+UNIT_BENCHES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/test_*.py)))))
+UNIT_RUNS    := $(addprefix test-unit-,$(UNIT_BENCHES))
+
+.PHONY: $(UNIT_RUNS)
+
 test: test-unit test-top
 
+# The benches build and run side by side, and each log is printed whole when
+# its bench ends.
 test-unit:
-	$(PYTHON) -m pytest -q dv/unit
+	@$(MAKE) --no-print-directory --output-sync=target -j$(words $(UNIT_RUNS)) $(UNIT_RUNS)
+
+$(UNIT_RUNS): test-unit-%:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/unit/$*
 
 test-top:
 	$(PYTHON) -m pytest -q dv/test_top.py
@@ -100,8 +117,8 @@ $(SYN_NET):
 # -----------------------------------------------------------------------------
 # Mutation run, one-line faults from dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
-# Four mutants at a time, each in its own copy with its own Verilator build
-MUT_JOBS ?= 4
+# One mutant per core, each in its own copy with its own Verilator build
+MUT_JOBS ?= $(JOBS)
 
 .PHONY: mutants
 

@@ -11,8 +11,18 @@ export TABLE=${MUT_TABLE:-dv/mutants/mutants.tsv}
 export WORK=${MUT_WORK:-$ROOT/build/mut}
 export WALL=${MUT_WALL:-900}
 export REACH=${MUT_REACH:-300}
-JOBS=${MUT_JOBS:-4}
+JOBS=${MUT_JOBS:-$(nproc)}
 WAIVERS_MAX=2
+
+# Tools
+for tool in verilator python3 sby yosys bitwuzla timeout awk xargs; do
+  command -v "$tool" > /dev/null || { echo "run.sh: missing tool: $tool" >&2; exit 1; }
+done
+python3 -c "import cocotb, cocotb_tools, pytest" || { echo "run.sh: cocotb or pytest missing" >&2; exit 1; }
+
+# Each copy builds with a share of the cores, so that copies building at the
+# same time stay near two compiler jobs per core and within memory.
+export SND_JOBS=${SND_JOBS:-$(( (2 * $(nproc) + JOBS - 1) / JOBS ))}
 
 # Every copy compiles the same Verilator output except around its edit, so a
 # compiler cache shared by the copies saves most of each build.
@@ -315,7 +325,7 @@ proof_pid=$!
 # Baselines, then the other rows, both in parallel
 if grep -q $'\ttop:' <<< "$others"; then
   make_copy "$WORK/base/top" "" 0 "" rtl/top/snd_rc_top.sv snd_rc_top 2000000000
-  build_top "$WORK/base/top" > "$WORK/base/top.state"
+  SND_JOBS=$(nproc) build_top "$WORK/base/top" > "$WORK/base/top.state"
 fi
 awk -F'\t' '$9 ~ /^(top|unit):/ && !seen[$9]++ { print $9 }' <<< "$others" |
   xargs -r -P "$JOBS" -n 1 bash -c 'baseline "$1"' _ > "$WORK/baseline.tsv"
