@@ -258,7 +258,12 @@ def _params():
 
 @pytest.fixture(scope="session")
 def simulation_pool(request):
-    build()
+    # The runner exits when Verilator is missing, and pytest neither caches
+    # that for the session nor reports it plainly, so it is raised as an error.
+    try:
+        build()
+    except SystemExit as error:
+        raise RuntimeError(f"top-level build failed: {error}") from None
     wanted = []
     for item in request.session.items:
         callspec = getattr(item, "callspec", None)
