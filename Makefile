@@ -117,8 +117,9 @@ $(SYN_NET):
 # -----------------------------------------------------------------------------
 # Mutation run, one-line faults from dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
-# One mutant per core, each in its own copy with its own Verilator build
-MUT_JOBS ?= $(JOBS)
+# One mutant per two cores, each in its own copy with its own Verilator build
+# on every core. More copies at once overran the 900 s build limit under load.
+MUT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 .PHONY: mutants
 

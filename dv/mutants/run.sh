@@ -11,7 +11,7 @@ export TABLE=${MUT_TABLE:-dv/mutants/mutants.tsv}
 export WORK=${MUT_WORK:-$ROOT/build/mut}
 export WALL=${MUT_WALL:-900}
 export REACH=${MUT_REACH:-300}
-JOBS=${MUT_JOBS:-$(nproc)}
+JOBS=${MUT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 WAIVERS_MAX=2
 
 # Tools
@@ -19,10 +19,6 @@ for tool in verilator python3 sby yosys bitwuzla timeout awk xargs; do
   command -v "$tool" > /dev/null || { echo "run.sh: missing tool: $tool" >&2; exit 1; }
 done
 python3 -c "import cocotb, cocotb_tools, pytest" || { echo "run.sh: cocotb or pytest missing" >&2; exit 1; }
-
-# Each copy builds with a share of the cores, so that copies building at the
-# same time stay near two compiler jobs per core and within memory.
-export SND_JOBS=${SND_JOBS:-$(( (2 * $(nproc) + JOBS - 1) / JOBS ))}
 
 # Every copy compiles the same Verilator output except around its edit, so a
 # compiler cache shared by the copies saves most of each build.
@@ -297,7 +293,7 @@ export -f locate make_copy test_top bench_file build_top test_logs run_test cycl
 # -----------------------------------------------------------------------------
 start=$SECONDS
 mkdir -p "$WORK/base"
-rm -f "$WORK/proofs.tsv" "$WORK/summary.tsv" "$WORK/baseline.tsv"
+rm -f "$WORK"/proofs.tsv "$WORK"/summary*.tsv "$WORK"/baseline*.tsv
 table=$(grep -v '^#' "$TABLE" | tail -n +2)
 rows=$table
 if (( $# > 0 )); then
@@ -316,26 +312,33 @@ if awk -F'\t' '$9 == "waived" && $10 == "" { exit 1 }' <<< "$rows"; then :; else
   problems=1
 fi
 
-# Proofs need no baseline, so they run beside the baselines and the tests
-proofs=$(awk -F'\t' '$9 ~ /^proof:/' <<< "$rows")
-others=$(awk -F'\t' '$9 !~ /^proof:/' <<< "$rows")
-[[ -n $proofs ]] && xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$proofs" > "$WORK/proofs.tsv" &
-proof_pid=$!
+# -----------------------------------------------------------------------------
+# Three streams side by side: proofs, top-level rows and the others
+# -----------------------------------------------------------------------------
+# Proofs need no baseline, and unit rows need only their own small builds, so
+# both run while the unmutated top-level copy builds. A stream runs its
+# baselines first and then its rows, JOBS at a time.
+stream() {
+  local name=$1 selected=$2
+  : > "$WORK/baseline.$name.tsv"
+  : > "$WORK/summary.$name.tsv"
+  [[ -n $selected ]] || return 0
+  if [[ $name == top ]]; then
+    make_copy "$WORK/base/top" "" 0 "" rtl/top/snd_rc_top.sv snd_rc_top 2000000000
+    build_top "$WORK/base/top" > "$WORK/base/top.state"
+  fi
+  awk -F'\t' '$9 ~ /^(top|unit):/ && !seen[$9]++ { print $9 }' <<< "$selected" |
+    xargs -r -P "$JOBS" -n 1 bash -c 'baseline "$1"' _ > "$WORK/baseline.$name.tsv"
+  xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$selected" > "$WORK/summary.$name.tsv"
+}
 
-# Baselines, then the other rows, both in parallel
-if grep -q $'\ttop:' <<< "$others"; then
-  make_copy "$WORK/base/top" "" 0 "" rtl/top/snd_rc_top.sv snd_rc_top 2000000000
-  SND_JOBS=$(nproc) build_top "$WORK/base/top" > "$WORK/base/top.state"
-fi
-awk -F'\t' '$9 ~ /^(top|unit):/ && !seen[$9]++ { print $9 }' <<< "$others" |
-  xargs -r -P "$JOBS" -n 1 bash -c 'baseline "$1"' _ > "$WORK/baseline.tsv"
-sort "$WORK/baseline.tsv"
+stream proof "$(awk -F'\t' '$9 ~ /^proof:/' <<< "$rows")" &
+stream top "$(awk -F'\t' '$9 ~ /^top:/' <<< "$rows")" &
+stream other "$(awk -F'\t' '$9 !~ /^(proof|top):/' <<< "$rows")"
+wait
 
-: > "$WORK/summary.tsv"
-[[ -n $others ]] && xargs -r -P "$JOBS" -d '\n' -n 1 bash -c 'mutant "$1"' _ <<< "$others" > "$WORK/summary.tsv"
-wait "$proof_pid"
-[[ -f $WORK/proofs.tsv ]] && cat "$WORK/proofs.tsv" >> "$WORK/summary.tsv"
-
+sort "$WORK"/baseline.*.tsv
+cat "$WORK"/summary.*.tsv > "$WORK/summary.tsv"
 sort "$WORK/summary.tsv"
 awk -F'\t' '$5 ~ /^(build-error|line-gone)/ { print "run.sh: " $1 " does not build or its line is gone, so it leaves the table" }' \
   "$WORK/summary.tsv"
