@@ -293,7 +293,7 @@ export -f locate make_copy test_top bench_file build_top test_logs run_test cycl
 # -----------------------------------------------------------------------------
 start=$SECONDS
 mkdir -p "$WORK/base"
-rm -f "$WORK"/proofs.tsv "$WORK"/summary*.tsv "$WORK"/baseline*.tsv
+rm -f "$WORK"/summary*.tsv "$WORK"/baseline*.tsv
 table=$(grep -v '^#' "$TABLE" | tail -n +2)
 rows=$table
 if (( $# > 0 )); then
