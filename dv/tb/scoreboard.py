@@ -82,6 +82,7 @@ class Scoreboard:
         self.maybe_tx = [[], []]
         self.maybe_mem = [[], []]
         self.maybe_msi = [[], []]
+        self.maybe_retry = [[], []]
         self.uncertain = [set(), set()]
         self.device_uncertain = [set(), set()]
         self.retry_np = [[], []]
@@ -380,6 +381,14 @@ class Scoreboard:
         for index, expected in enumerate(self.maybe_tx[port]):
             if not expected.differences(tlp):
                 del self.maybe_tx[port][index]
+                self.checker.count += 1
+                if expected.kind in (CFGRD0, CFGRD1, CFGWR0, CFGWR1):
+                    self.maybe_retry[port].append([expected, self.model.port(port).crs_retry])
+                return
+        # A configuration request sent again after a CRS completion, which is not tracked under a fault
+        for entry in self.maybe_retry[port]:
+            if entry[1] > 0 and not entry[0].differences(tlp):
+                entry[1] -= 1
                 self.checker.count += 1
                 return
         if kind_of(tlp) == MWR and self.aw_pending:
@@ -834,6 +843,7 @@ class Scoreboard:
         self.maybe_tx[port] = []
         self.maybe_mem[port] = []
         self.maybe_msi[port] = []
+        self.maybe_retry[port] = []
         self.dev_write_log[port] = []
         self.fence_marks[port] = []
         self.last_msi[port] = None

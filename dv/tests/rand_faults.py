@@ -7,13 +7,15 @@ from cocotb.triggers import RisingEdge
 
 from model import config as cfg
 from model.config import RegisterModel
+from model.tlp_expect import CA, CPL, ExpTlp
 from tb.common import now
+from tb.memory import OKAY, SLVERR
 from tb.tlp import (
     MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, PcieId, Tlp, TlpType, is_mwr, make_mrd,
     make_mwr,
 )
 
-from .rand_support import HOST_REGION, PORT_AREA, endpoint_regions
+from .rand_support import HOST_REGION, PORT_AREA, SYSTEM_MEMORY, endpoint_regions, random_enables
 
 ALL_ERRORS = (1 << (cfg.ERR_MSG_COR + 1)) - 1
 STATE_DOWN, STATE_NORMAL, STATE_CONTAINED, STATE_DRAINING = 0, 1, 2, 3
@@ -22,6 +24,10 @@ TICK = 80
 # Dedicated AXI IDs of the fault scripts, used by no random agent
 SCRIPT_IDS = range(48, 64)
 UR_ADDRESS = 1 << 40
+
+# Memory that only the fault scripts write and read, one region per port
+FAULT_AREA = (SYSTEM_MEMORY + 0x400000, SYSTEM_MEMORY + 0x410000)
+FAULT_AREA_BYTES = 0x8000
 
 
 def bits(*numbers):
@@ -88,7 +94,8 @@ class Faults:
             log = await self.env.read_reg(base + cfg.LOG_CTRL)
             logged = (log >> 4) & 0xF
             headered = must & bits(cfg.ERR_MALFORMED, cfg.ERR_RX_OVERFLOW, cfg.ERR_MSG_FATAL, cfg.ERR_POISON,
-                                   cfg.ERR_UNEXP_CPL, cfg.ERR_UNSUP_REQ, cfg.ERR_MSG_NONFATAL, cfg.ERR_MSG_COR)
+                                   cfg.ERR_UNEXP_CPL, cfg.ERR_UNSUP_REQ, cfg.ERR_CPL_ABORT, cfg.ERR_MSG_NONFATAL,
+                                   cfg.ERR_MSG_COR)
             if headered:
                 self.check.expect(log & 1 and (1 << logged) & (must | may),
                                   f"{what}: port {port} log {log:#x} does not hold one of the fault's errors")
@@ -154,10 +161,12 @@ class Faults:
             await inject()
             if await self.contained(port, what):
                 self.stats.errors[f"{what}, port contained"] += 1
+                self.stats.count("fault outcome", "port contained")
                 await self.env.cycles(self.rng.randint(50, 600))
             await self.recover(port, bits(error_bit), may, what)
         else:
             await inject()
+            self.stats.count("fault outcome", "port not contained")
             await self.settle_exact(port, bits(error_bit), may, what, settle)
 
     # -------------------------------------------------------------------------
@@ -279,6 +288,7 @@ class Faults:
             # The late completion comes inside the tag's quarantine, so it is dropped as unexpected
             self.stats.errors[what] += 1
             await inject()
+            self.stats.count("fault outcome", "port not contained")
             await self.settle_exact(port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), 0, what)
 
     async def unsupported_request(self, port):
@@ -370,6 +380,7 @@ class Faults:
                 self.stats.errors[f"{what}, port contained"] += 1
             await self.recover(port, 0, 0, what, any_of=stalls)
         else:
+            self.stats.count("fault outcome", "port not contained")
             await self.settle_exact(port, bits(cfg.ERR_TX_STALL), bits(cfg.ERR_HOST_STALL), what)
 
     async def link_down(self, port):
@@ -389,6 +400,15 @@ class Faults:
         dut = env.dut
         traffic = self.traffic
         self.stats.errors["rst_n under traffic"] += 1
+
+        # rst_n falls with host requests and device TLPs both in flight, when the traffic allows it
+        start = now()
+        while now() - start < 2000 and not self.both_directions():
+            await RisingEdge(dut.clk)
+        if self.both_directions():
+            self.stats.count("rst_n under traffic", "host and device traffic in flight")
+        else:
+            self.stats.count("rst_n under traffic", "one direction or none in flight")
         for port in range(2):
             self.relax(port)
             traffic.paused[port] = True
@@ -396,6 +416,7 @@ class Faults:
         dut.rst_n.value = 0
         low = self.rng.randint(1, 10) if low is None else low
         self.stats.notes.append(f"rst_n low for {low} cycles from cycle {now()}")
+        self.stats.count("rst_n low", "one cycle" if low == 1 else "several cycles")
         await env.cycles(low)
         self.board.reset_all()
         for port in range(2):
@@ -422,6 +443,114 @@ class Faults:
             self.intx.unrelax(port)
             traffic.resume(port)
         traffic.local_enabled = True
+
+    def both_directions(self):
+        """A host request to a port and a device TLP on RX or on the memory port are in flight."""
+        env = self.env
+        host = any(self.traffic.host_busy(port) for port in range(2))
+        device = any(link.rx_current is not None for link in env.links) or not env.memory.idle()
+        return host and device
+
+    # -------------------------------------------------------------------------
+    # Memory port errors and error completions
+    # -------------------------------------------------------------------------
+    async def memory_write_error(self, port):
+        """A BRESP error on a device write of the port: logged, and the write still retires."""
+        env = self.env
+        memory = env.memory
+        link = env.links[port]
+        hit = []
+
+        def hook(record):
+            if not hit and record.awid == port:
+                hit.append(record)
+                return SLVERR
+            return OKAY
+
+        length = self.rng.randint(1, self.config(port).mps // 4)
+        address = FAULT_AREA[port] + self.rng.randrange(0, FAULT_AREA_BYTES - 0x1000, 0x1000)
+        address += 4 * self.rng.randrange(0, 1024 - length + 1)
+        first_be, last_be = random_enables(self.rng, address, length)
+        tlp = make_mwr(address, self.rng.randbytes(4 * length), self.traffic._rid(port), first_be, last_be)
+
+        async def inject():
+            memory.bresp_hook = hook
+            link.send(tlp)
+            await self.wait_for(lambda: bool(hit) and hit[0].b_cycle is not None, 4000, "BRESP error given")
+            memory.bresp_hook = None
+
+        await self.fault(port, cfg.ERR_MEM_WRITE, inject, "memory write error")
+
+    async def memory_read_error(self, port):
+        """An RRESP error on one AXI read of a device read: one CA completion for the bytes not yet sent."""
+        env = self.env
+        memory = env.memory
+        link = env.links[port]
+        traffic = self.traffic
+        rng = self.rng
+        length = rng.randint(1, 128)
+        address = FAULT_AREA[port] + FAULT_AREA_BYTES + rng.randrange(0, FAULT_AREA_BYTES - 0x1000, 0x1000)
+        address += 4 * rng.randrange(0, 1024 - length + 1)
+        end = address + 4 * length
+        reads = (end - 1) // 512 - address // 512 + 1
+        failing = rng.randrange(reads)
+        free = [tag for tag in range(256) if tag not in traffic.tags[port]]
+        tag = rng.choice(free)
+        tlp = make_mrd(address, 4 * length, traffic._rid(port), tag)
+        tlp.first_be, tlp.last_be = random_enables(rng, address, length)
+        seen = []
+
+        def hook(record):
+            if record.arid // 16 == port and address & ~31 <= record.address < end:
+                seen.append(record)
+                if len(seen) == failing + 1:
+                    return SLVERR
+            return OKAY
+
+        async def inject():
+            memory.rresp_hook = hook
+            traffic.tags[port].add(tag)
+            relaxed = self.board.relaxed[port]
+            if relaxed:
+                # The abort may leave before the containment discards the port's completions
+                common = env.model._cpl_common(port, tlp)
+                self.board.maybe_tx[port].append(ExpTlp(CPL, status=CA, byte_count=None, lower_address=None,
+                                                        **common))
+            item = link.send(tlp)
+            await self.wait_for(lambda: item.eop_cycle is not None or item.dropped, 3000, "device read taken")
+            request = getattr(tlp, "board_request", None)
+            if request is not None:
+                request.abort_allowed = True
+            await self.wait_for(lambda: len(seen) > failing or item.dropped, 4000, "AXI read with the RRESP error")
+            memory.rresp_hook = None
+            if request is not None and not self.board.relaxed[port]:
+                await self.wait_for(lambda: request.aborted or len(request.sent) >= len(request.completions), 4000,
+                                    "device read with an RRESP error completed")
+                self.check.expect(request.aborted, f"port {port}: device read at {address:#x} with an RRESP error "
+                                                   f"on AXI read {failing} ended without a CA completion")
+            traffic.tags[port].discard(tag)
+
+        await self.fault(port, cfg.ERR_CPL_ABORT, inject, "memory read error")
+
+    async def error_completion(self, port):
+        """A host read answered UR or CA: its beats fail with SLVERR, and no error is logged."""
+        completer = self.traffic.completers[port]
+        status = self.rng.choice(("ur", "ca"))
+        what = f"{status.upper()} completion to a host read"
+        taken = []
+
+        def hook(tlp, completions):
+            if taken:
+                return None
+            taken.append(tlp)
+            return status
+
+        self.stats.errors[what] += 1
+        completer.fault = hook
+        await self.read_script(port, self.rng.randint(1, 2))
+        completer.fault = None
+        self.check.expect(bool(taken), f"{what}: no MRd reached the completer")
+        await self.settle_exact(port, 0, 0, what)
 
     # -------------------------------------------------------------------------
     # Host reads of the fault scripts

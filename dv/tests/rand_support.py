@@ -5,7 +5,9 @@
 
 import json
 import os
+import sys
 from collections import Counter, deque
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -91,6 +93,11 @@ class Modes:
         value |= RESP_ONES if self.resp_ones else 0
         return value
 
+    def fields(self):
+        return {"MPS": self.mps, "MRRS": self.mrrs, "RCB": self.rcb, "RO": int(self.ro), "IDO": int(self.ido),
+                "CRS_VIS": int(self.crs_vis), "trigger": ("ANY_UNCOR", "FATAL_ONLY", "OFF")[self.trigger],
+                "RESP_ONES": int(self.resp_ones), "CTO": self.cto}
+
     def __repr__(self):
         trigger = ("ANY_UNCOR", "FATAL_ONLY", "OFF")[self.trigger]
         return (f"MPS {self.mps} MRRS {self.mrrs} RCB {self.rcb} RO {int(self.ro)} IDO {int(self.ido)} "
@@ -127,9 +134,20 @@ class Pressure:
         self.rx_gap = [rng.choice((0.0, 0.1, 0.3)) for _ in range(2)]
         self.msi = rng.choice(level)
 
+        # Stalls of several cycles in a row, kept rare so that a port still drains within its pause
+        self.burst = rng.choice((1, 1, 4, 16))
+        if self.burst > 1:
+            self.memory = {name: min(busy, 0.1) for name, busy in self.memory.items()}
+            self.tx = [min(busy, 0.1) for busy in self.tx]
+            self.msi = min(self.msi, 0.1)
+
     def apply(self, env):
         env.host.backpressure(**self.host)
         memory = env.memory
+        pacers = [memory.aw_pacer, memory.w_pacer, memory.ar_pacer, memory.r_pacer, env.irq.pacer]
+        pacers += [link.tx_pacer for link in env.links]
+        for pacer in pacers:
+            pacer.burst = self.burst
         memory.aw_pacer.busy = self.memory["aw"]
         memory.w_pacer.busy = self.memory["w"]
         memory.ar_pacer.busy = self.memory["ar"]
@@ -144,7 +162,8 @@ class Pressure:
 
     def __repr__(self):
         return (f"host {self.host} memory {self.memory} B delay {self.b_delay} R latency {self.r_latency} "
-                f"reorder {int(self.reorder)} TX {self.tx} RX gap {self.rx_gap} MSI {self.msi}")
+                f"reorder {int(self.reorder)} TX {self.tx} RX gap {self.rx_gap} MSI {self.msi} stall run "
+                f"up to {self.burst}")
 
 
 # =============================================================================
@@ -193,6 +212,7 @@ class InterleavedCompleter:
         self.pending = []
         self.fault = None
         self.held = []
+        self.last_sent = None
         self.link.responder = self
         cocotb.start_soon(self._run())
 
@@ -205,6 +225,8 @@ class InterleavedCompleter:
         completions = self.completions(tlp)
         fault = self.fault(tlp, completions) if self.fault else None
         self.stats.split(f"host read completions per MRd, port {self.port}", len(completions))
+        if len(completions) > 1:
+            self.stats.count("host read completions", f"split port {self.port}")
         if fault == "hang":
             self.held.append((tlp, completions))
             return True
@@ -265,6 +287,7 @@ class InterleavedCompleter:
     def clear(self):
         self.pending = []
         self.held = []
+        self.last_sent = None
 
     async def _run(self):
         clk = self.env.dut.clk
@@ -281,6 +304,10 @@ class InterleavedCompleter:
             if entry[2] != self.link.epoch or not self.link.up:
                 self.pending.remove(entry)
                 continue
+            last = self.last_sent
+            if last is not None and last is not entry and last in self.pending:
+                self.stats.count("host read completions", f"interleaved across tags port {self.port}")
+            self.last_sent = entry
             self.link.send(entry[1].pop(0))
             if not entry[1]:
                 self.pending.remove(entry)
@@ -433,6 +460,21 @@ class Stats:
     def split(self, group, pieces):
         self.splits.setdefault(group, Counter())[pieces] += 1
 
+    def drawn(self, modes):
+        for name, value in modes.fields().items():
+            self.count("modes", f"{name} {value}")
+
+    def reached(self):
+        points = {(group, name) for group, values in self.counters.items() for name, amount in values.items()
+                  if amount}
+        points |= {("errors injected", name) for name, amount in self.errors.items() if amount}
+        return points
+
+    def check_cover(self, env, test):
+        """Every cover point that each seed of this test must reach."""
+        missing = sorted(set(SEED_COVER.get(test, ())) - self.reached())
+        env.checker.expect(not missing, f"{test}: cover points not reached by this seed: {missing}")
+
     def collect(self, env):
         """TLP kinds on each link and burst shapes on the host and memory ports, from the monitors' logs."""
         for port, link in enumerate(env.links):
@@ -484,13 +526,112 @@ class Stats:
         path = os.environ.get("SND_METRICS")
         if path:
             record = {
-                "test": name, "counters": {group: dict(values) for group, values in self.counters.items()},
+                "test": name, "seed": os.environ.get("COCOTB_RANDOM_SEED"),
+                "counters": {group: dict(values) for group, values in self.counters.items()},
                 "splits": {group: {str(key): value for key, value in values.items()}
                            for group, values in self.splits.items()},
                 "modes": self.modes, "errors": dict(self.errors), "notes": self.notes,
             }
             with open(os.path.join(os.path.dirname(path), "coverage.json"), "w") as handle:
                 json.dump(record, handle, indent=1, sort_keys=True)
+
+
+# =============================================================================
+# Cover points
+# =============================================================================
+def _traffic_points():
+    points = []
+    for port in range(2):
+        for window in range(2):
+            points += [("host writes", f"port {port} window {window}"), ("host reads", f"port {port} window {window}")]
+        points += [("ECAM", f"Type 0 read port {port}"), ("ECAM", f"Type 0 write port {port}"),
+                   ("host read completions", f"split port {port}"),
+                   ("host read completions", f"interleaved across tags port {port}")]
+    for size in range(4):
+        points += [("host writes", f"size {size}"), ("host reads", f"size {size}")]
+    points += [("host writes", "unaligned start"), ("host reads", "unaligned start"),
+               ("host write strobes", "random drop"), ("host write strobes", "from address and length"),
+               ("ECAM", "Type 1 read port 1"), ("ECAM", "Type 1 write port 1")]
+    points += [("device writes", name) for name in ("one DW", "above 4 GB", "MPS", "unaligned, several memory beats")]
+    points += [("device reads", name) for name in ("one DW", "above 4 GB", "above 512 B")]
+    points += [("interrupts", "MSI sent"), ("interrupts", "INTx message sent"), ("MSI", "messages")]
+    points += [("host B", "OKAY"), ("host B", "SLVERR"), ("host B", "DECERR"),
+               ("host R last beat", "OKAY"), ("host R last beat", "SLVERR"), ("host R last beat", "DECERR")]
+    return points
+
+
+LOCAL_ANSWERS = ("DECERR read", "DECERR write", "ECAM not routed read", "ECAM no device write", "ECAM too wide or long",
+                 "ECAM too wide or long write", "FIXED burst write", "FIXED burst read", "WRAP burst read",
+                 "WRAP burst write")
+MODE_VALUES = {"MPS": (128, 256), "MRRS": (128, 256, 512), "RCB": (64, 128), "RO": (0, 1), "IDO": (0, 1),
+               "CRS_VIS": (0, 1), "trigger": ("ANY_UNCOR", "FATAL_ONLY", "OFF"), "RESP_ONES": (0, 1)}
+CREDIT_STYLES = ("tight", "medium", "default", "infinite", "mixed")
+
+# Points that every seed must reach
+SEED_COVER = {
+    "random_traffic": _traffic_points() + [("mode changes", "while idle")],
+    "random_errors": [("host writes", f"port {port} window {window}") for port in range(2) for window in range(2)],
+    "reset_pulses_under_traffic": [("rst_n under traffic", "host and device traffic in flight")],
+}
+
+# Points that the fixed seeds of a test reach together
+MERGED_COVER = {
+    "random_traffic": (
+        [("local answers", name) for name in LOCAL_ANSWERS]
+        + [("modes", f"{name} {value}") for name, values in MODE_VALUES.items() for value in values]
+        + [("modes", f"CTO {value}") for value in (50, 80, 200, 1000, 50000)]
+        + [("partner credits", style) for style in CREDIT_STYLES]
+        + [("backpressure", f"memory B delay up to {cycles}") for cycles in (4, 40, 200)]
+        + [("backpressure", f"memory R latency up to {cycles}") for cycles in (8, 60, 200)]
+        + [("backpressure", f"stall run up to {cycles}") for cycles in (1, 4, 16)]
+        + [("device writes", name)
+           for name in ("zero length", "one DW, enables with a hole", "QW pair, enables with a hole")]
+        + [("device reads", "zero length"), ("ECAM", "CRS answers armed"), ("INTx level changes", "port 0"),
+           ("INTx level changes", "port 1")]
+    ),
+    "random_errors": [("errors injected", name) for name in (
+        "poisoned device write", "poisoned completion", "unexpected completion", "malformed completion",
+        "completion timeout", "completion timeout after a first split", "unsupported request",
+        "malformed device write", "credits withheld", "surprise link down", "rst_n under traffic",
+        "memory write error", "memory read error", "UR completion to a host read", "CA completion to a host read")]
+        + [("fault outcome", "port contained"), ("fault outcome", "port not contained"),
+           ("rst_n under traffic", "host and device traffic in flight")],
+    "reset_pulses_under_traffic": [("rst_n low", "one cycle"), ("rst_n low", "several cycles")],
+}
+
+
+def merged_cover(records):
+    """Cover points of MERGED_COVER and SEED_COVER that no record of a test reached, per test."""
+    reached = {}
+    for record in records:
+        points = reached.setdefault(record["test"], set())
+        points |= {(group, name) for group, values in record["counters"].items() for name, amount in values.items()
+                   if amount}
+        points |= {("errors injected", name) for name, amount in record["errors"].items() if amount}
+    missing = {}
+    for test in MERGED_COVER:
+        wanted = set(MERGED_COVER[test]) | set(SEED_COVER.get(test, ()))
+        missing[test] = sorted(wanted - reached.get(test, set())) if test in reached else ["no run found"]
+    return missing
+
+
+def main(arguments):
+    """Merged cover of the random tests over the run folders given, non-zero when a point is missed."""
+    records = []
+    for folder in arguments:
+        path = Path(folder) / "coverage.json"
+        if path.exists():
+            records.append(json.loads(path.read_text()))
+        else:
+            print(f"{folder}: no coverage.json (run did not finish)")
+    failed = 0
+    for test, missing in merged_cover(records).items():
+        seeds = sorted(str(record.get("seed")) for record in records if record["test"] == test)
+        print(f"{test}: seeds {', '.join(seeds) or 'none'}; {len(missing)} cover points missed")
+        for point in missing:
+            print(f"  missed {point}")
+        failed += len(missing)
+    return 1 if failed else 0
 
 
 def length_bin(beats):
@@ -570,6 +711,7 @@ class Traffic:
 
     def set_modes(self, port, modes):
         self.modes[port] = modes
+        self.stats.drawn(modes)
         completer = self.completers[port]
         completer.rcb = modes.rcb
         completer.mps = self.rng.choice([size for size in (64, 128, 256) if size <= modes.mps and size >= modes.rcb])
@@ -702,6 +844,7 @@ class Traffic:
             await self.env.write_reg(base + cfg.CTO, modes.cto)
             self.set_modes(port, modes)
             self.stats.modes.append(f"port {port} at cycle {now()}: {modes}")
+            self.stats.count("mode changes", "while idle")
         self.resume(port)
         return ok
 
@@ -750,6 +893,12 @@ class Traffic:
             length = max(1, length - rng.randrange(step))
         return size, length, misalign
 
+    def _count_shape(self, group, port, window, size, misalign):
+        self.stats.count(group, f"port {port} window {window}")
+        self.stats.count(group, f"size {size}")
+        if misalign:
+            self.stats.count(group, "unaligned start")
+
     def _host_write(self, port):
         rng = self.rng
         size, length, misalign = self._shape(True)
@@ -763,12 +912,13 @@ class Traffic:
         else:
             return
         data = rng.randbytes(length)
+        self._count_shape("host writes", port, window, size, misalign)
         mask = None
         style = rng.random()
         if style < 0.3:
             drop = rng.choice((0.05, 0.3, 0.7))
             mask = [rng.random() >= drop for _ in range(length)]
-            self.stats.count("host write strobes", f"random drop {drop}")
+            self.stats.count("host write strobes", "random drop")
         elif style < 0.34:
             mask = [False] * length
             self.stats.count("host write strobes", "none enabled")
@@ -790,6 +940,7 @@ class Traffic:
                 break
         else:
             return
+        self._count_shape("host reads", port, window, size, misalign)
         address = self.env.host_address(port, window, offset)
         task = self.env.host.start_read(address, length, arid=self._id(port, True), size=size)
         self.host_tasks[port].append((task, key, self.token))
@@ -805,10 +956,11 @@ class Traffic:
         kind = rng.random()
         if sub > sec and kind < 0.3:
             bus, device, function = rng.randint(sec + 1, sub), rng.randrange(32), rng.randrange(8)
-            self.stats.count("ECAM", f"Type 1 port {port}")
+            config_type = 1
         else:
             bus, device = sec, 0
             function = 0 if rng.random() < 0.8 else rng.randint(1, 7)
+            config_type = 0
             self.stats.count("ECAM", f"Type 0 port {port} function {'0' if function == 0 else 'other'}")
             if rng.random() < 0.08 and self.env.links[port].crs_remaining == 0:
                 self.env.links[port].crs_remaining = rng.randint(1, 2)
@@ -816,6 +968,7 @@ class Traffic:
         size = rng.choice((0, 1, 2))
         byte = rng.randrange(0, 4, 1 << size)
         write = rng.random() < 0.4
+        self.stats.count("ECAM", f"Type {config_type} {'write' if write else 'read'} port {port}")
         register = rng.choice(CFG_WRITABLE) if write else rng.randrange(0, 64)
         address = self._ecam_address(bus, device, function, register, byte)
         arid = self._id(port, not write)
@@ -844,7 +997,7 @@ class Traffic:
             if len(self.local_tasks) >= 3:
                 continue
             ident = rng.choice(LOCAL_IDS) if rng.random() < 0.7 else rng.choice(SHARED_IDS)
-            pick = rng.randrange(7)
+            pick = rng.randrange(10)
             if pick == 0:
                 address = DECERR_BASE + rng.randrange(0, 1 << 20)
                 task = host.start_read(address, rng.randint(1, 200), arid=ident, size=rng.choice((0, 2, 3)))
@@ -874,11 +1027,28 @@ class Traffic:
                 task = cocotb.start_soon(host.axi.write(address, rng.randbytes(16), awid=ident, size=3,
                                                         burst=AxiBurstType.FIXED))
                 self.stats.count("local answers", "FIXED burst write")
-            else:
+            elif pick == 6:
                 port = rng.randrange(2)
                 address = self.env.host_address(port, rng.randrange(2), rng.randrange(0, HOST_REGION, 32))
                 task = cocotb.start_soon(host.axi.read(address, 32, arid=ident, size=3, burst=AxiBurstType.WRAP))
                 self.stats.count("local answers", "WRAP burst read")
+            elif pick == 7:
+                port = rng.randrange(2)
+                address = self.env.host_address(port, rng.randrange(2), rng.randrange(0, HOST_REGION, 64))
+                task = cocotb.start_soon(host.axi.read(address, 8 * rng.randint(1, 4), arid=ident, size=3,
+                                                       burst=AxiBurstType.FIXED))
+                self.stats.count("local answers", "FIXED burst read")
+            elif pick == 8:
+                port = rng.randrange(2)
+                address = self.env.host_address(port, rng.randrange(2), rng.randrange(0, HOST_REGION, 32))
+                task = cocotb.start_soon(host.axi.write(address, rng.randbytes(32), awid=ident, size=3,
+                                                        burst=AxiBurstType.WRAP))
+                self.stats.count("local answers", "WRAP burst write")
+            else:
+                sec = self.env.model.port(rng.randrange(2)).sec_bus
+                address = self._ecam_address(sec, 0, 0, rng.choice(CFG_WRITABLE), rng.choice((0, 2)))
+                task = host.start_write(address, rng.randbytes(8 * rng.randint(1, 2)), awid=ident, size=3)
+                self.stats.count("local answers", "ECAM too wide or long write")
             self.local_tasks.append(task)
 
     # -------------------------------------------------------------------------
@@ -945,7 +1115,26 @@ class Traffic:
         first_be, last_be = random_enables(rng, address, length)
         tlp = make_mwr(address, rng.randbytes(4 * length), self._rid(port), first_be, last_be,
                        attr=self._attr(), force_64=high or rng.random() < 0.05)
+        self._count_device("device writes", tlp, length, mps)
         self.env.links[port].send(tlp)
+
+    def _count_device(self, group, tlp, length, mps=None):
+        count = self.stats.count
+        first_be, last_be = int(tlp.first_be), int(tlp.last_be)
+        if length == 1:
+            count(group, "zero length" if first_be == 0 else "one DW")
+            if first_be in (0x5, 0x9):
+                count(group, "one DW, enables with a hole")
+        elif length == 2 and (first_be not in TOP_CONTIGUOUS or last_be not in BOTTOM_CONTIGUOUS):
+            count(group, "QW pair, enables with a hole")
+        elif mps is not None and 4 * length == mps:
+            count(group, "MPS")
+        elif length > 128:
+            count(group, "above 512 B")
+        if int(tlp.address) >> 32:
+            count(group, "above 4 GB")
+        if int(tlp.address) % 32 and 4 * length + int(tlp.address) % 32 > 32:
+            count(group, "unaligned, several memory beats")
 
     def _device_read(self, port):
         rng = self.rng
@@ -980,6 +1169,7 @@ class Traffic:
             self.stats.count("device reads", "zero length")
         else:
             tlp.first_be, tlp.last_be = random_enables(rng, address, length)
+        self._count_device("device reads", tlp, length)
         key = ("device", port, address >> 32)
         self.token += 1
         if not shared:
@@ -991,12 +1181,14 @@ class Traffic:
 
     def _msi(self, port):
         rng = self.rng
+        self.stats.count("interrupts", "MSI sent")
         vector = rng.randrange(1024)
         tlp = make_mwr(DOORBELL + 4 * vector, rng.randbytes(4), self._rid(port), 0xF, 0, attr=self._attr())
         self.env.links[port].send(tlp)
 
     def _intx(self, port):
         rng = self.rng
+        self.stats.count("interrupts", "INTx message sent")
         code = (MSG_ASSERT_INTA if rng.random() < 0.5 else MSG_DEASSERT_INTA) + rng.randrange(4)
         self.env.links[port].send(MessageTlp(code, ROUTE_LOCAL, self._rid(port) & ~7))
 
@@ -1030,3 +1222,7 @@ def check_vendor_reads(env, traffic):
         checked += 1
     traffic.vendor_tasks = []
     return checked
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))

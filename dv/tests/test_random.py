@@ -3,6 +3,8 @@
 # Constrained-random traffic on both ports at once
 # =============================================================================
 
+import os
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -35,6 +37,7 @@ FAULT_EVENTS = 5
 FAULTS = (
     "poisoned_write", "poisoned_completion", "unexpected_completion", "malformed_completion", "completion_timeout",
     "unsupported_request", "error_message", "malformed_request", "credits_withheld", "link_down", "reset",
+    "memory_write_error", "memory_read_error", "error_completion",
 )
 LONG_FAULTS = ("completion_timeout", "credits_withheld")
 RESET_PULSES = 4
@@ -48,6 +51,8 @@ async def start_phase(env, traffic, stats, intx, phase, cto_choices=CTO_CHOICES,
     rng = env.rng
     dut = env.dut
     credits = [draw_credits(rng) for _ in range(2)]
+    for style, _ in credits:
+        stats.count("partner credits", style)
     if finite_posted:
         for _, limits in credits:
             if limits["ph"] == 0:
@@ -77,6 +82,9 @@ async def start_phase(env, traffic, stats, intx, phase, cto_choices=CTO_CHOICES,
     await env.wait_normal()
     pressure.apply(env)
     stats.notes.append(f"phase {phase} backpressure: {pressure}")
+    stats.count("backpressure", f"memory B delay up to {pressure.b_delay[1]}")
+    stats.count("backpressure", f"memory R latency up to {pressure.r_latency[1]}")
+    stats.count("backpressure", f"stall run up to {pressure.burst}")
     return modes
 
 
@@ -107,6 +115,12 @@ def draw_faults(rng):
     short = [name for name in FAULTS if name not in LONG_FAULTS]
     picked = rng.sample(short, FAULT_EVENTS - 1)
     picked.insert(rng.randrange(FAULT_EVENTS), rng.choice(LONG_FAULTS + ("reset", "link_down")))
+
+    # Debug aid: SND_FAULTS=name,name,... replaces the drawn plan to replay one fault
+    wanted = os.environ.get("SND_FAULTS")
+    if wanted:
+        picked = wanted.split(",")
+        assert all(name in FAULTS for name in picked), f"unknown fault in {picked}"
     return picked
 
 
@@ -144,6 +158,7 @@ async def random_traffic(dut):
 
     stats.collect(env)
     stats.report(env.log, "random_traffic")
+    stats.check_cover(env, "random_traffic")
     intx.final()
     check_device_memory(env)
     check_vendor_reads(env, traffic)
@@ -187,6 +202,7 @@ async def random_errors(dut):
 
     stats.collect(env)
     stats.report(env.log, "random_errors")
+    stats.check_cover(env, "random_errors")
     check_device_memory(env)
     check_vendor_reads(env, traffic)
     await env.finish()
@@ -220,6 +236,7 @@ async def reset_pulses_under_traffic(dut):
 
     stats.collect(env)
     stats.report(env.log, "reset_pulses_under_traffic")
+    stats.check_cover(env, "reset_pulses_under_traffic")
     check_device_memory(env)
     check_vendor_reads(env, traffic)
     await env.finish()
