@@ -262,17 +262,27 @@ class Faults:
         taken = []
 
         def hook(tlp, completions):
-            if len(taken) >= count or (partial and len(completions) < 2):
+            if len(taken) >= count:
                 return None
+            # A request inside one RCB block cannot be split, and then it hangs whole
+            for _ in range(10):
+                if not partial or len(completions) >= 2:
+                    break
+                completions[:] = completer.completions(tlp)
             taken.append(tlp)
             if not self.board.relaxed[port]:
                 self.board.fail_request(port, int(tlp.tag))
-            return "partial" if partial else "hang"
+            if partial and len(completions) >= 2:
+                self.stats.count("completion timeout", "after a first split")
+                return "partial"
+            self.stats.count("completion timeout", "whole request")
+            return "hang"
 
         async def inject():
             completer.fault = hook
             await self.read_script(port, count, timeout=(self.config(port).cto_us + 4) * TICK + 4000, partial=partial)
             completer.fault = None
+            self.check.expect(bool(taken), f"{what}: no MRd of port {port} was held")
             for _, completions in completer.held:
                 for cpl in completions[:1]:
                     item = link.send(cpl)
@@ -280,7 +290,7 @@ class Faults:
             completer.held.clear()
             await self.wait_for(lambda: link.idle() or not link.up, 3000, "late completions taken")
 
-        what = "completion timeout" + (" after a first split" if partial else "")
+        what = "completion timeout"
         # Containment flushes the tag, so the late completion is then dropped without an error of its own
         if self.contains(port, cfg.ERR_CPL_TIMEOUT):
             await self.fault(port, cfg.ERR_CPL_TIMEOUT, inject, what, may=bits(cfg.ERR_UNEXP_CPL))

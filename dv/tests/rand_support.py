@@ -551,7 +551,7 @@ def _traffic_points():
         points += [("host writes", f"size {size}"), ("host reads", f"size {size}")]
     points += [("host writes", "unaligned start"), ("host reads", "unaligned start"),
                ("host write strobes", "random drop"), ("host write strobes", "from address and length"),
-               ("ECAM", "Type 1 read port 1"), ("ECAM", "Type 1 write port 1")]
+               ("ECAM", "Type 1 read port 1")]
     points += [("device writes", name) for name in ("one DW", "above 4 GB", "MPS", "unaligned, several memory beats")]
     points += [("device reads", name) for name in ("one DW", "above 4 GB", "above 512 B")]
     points += [("interrupts", "MSI sent"), ("interrupts", "INTx message sent"), ("MSI", "messages")]
@@ -587,14 +587,16 @@ MERGED_COVER = {
         + [("device writes", name)
            for name in ("zero length", "one DW, enables with a hole", "QW pair, enables with a hole")]
         + [("device reads", "zero length"), ("ECAM", "CRS answers armed"), ("INTx level changes", "port 0"),
+           ("ECAM", "Type 1 write port 1"), ("ECAM", "Type 1 read port 0"), ("ECAM", "Type 1 write port 0"),
            ("INTx level changes", "port 1")]
     ),
     "random_errors": [("errors injected", name) for name in (
         "poisoned device write", "poisoned completion", "unexpected completion", "malformed completion",
-        "completion timeout", "completion timeout after a first split", "unsupported request",
+        "completion timeout", "unsupported request",
         "malformed device write", "credits withheld", "surprise link down", "rst_n under traffic",
         "memory write error", "memory read error", "UR completion to a host read", "CA completion to a host read")]
         + [("fault outcome", "port contained"), ("fault outcome", "port not contained"),
+           ("completion timeout", "after a first split"), ("completion timeout", "whole request"),
            ("rst_n under traffic", "host and device traffic in flight")],
     "reset_pulses_under_traffic": [("rst_n low", "one cycle"), ("rst_n low", "several cycles")],
 }
@@ -954,7 +956,7 @@ class Traffic:
         config = self.env.model.port(port)
         sec, sub = config.sec_bus, config.sub_bus
         kind = rng.random()
-        if sub > sec and kind < 0.3:
+        if sub > sec and kind < 0.4:
             bus, device, function = rng.randint(sec + 1, sub), rng.randrange(32), rng.randrange(8)
             config_type = 1
         else:

@@ -33,7 +33,7 @@ CTO_CHOICES = (50, 80, 200, 1000, 50000)
 
 # Short timeouts keep a timed-out request inside the time a seed may take
 ERROR_CTO_CHOICES = (50, 60, 80)
-FAULT_EVENTS = 5
+FAULT_EVENTS = 6
 FAULTS = (
     "poisoned_write", "poisoned_completion", "unexpected_completion", "malformed_completion", "completion_timeout",
     "unsupported_request", "error_message", "malformed_request", "credits_withheld", "link_down", "reset",
