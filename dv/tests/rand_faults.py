@@ -194,9 +194,7 @@ class Faults:
             return "poison"
 
         async def inject():
-            completer.fault = hook
-            await self.read_script(port, 2)
-            completer.fault = None
+            await self.read_script(port, 2, hook=hook)
 
         # A poisoned completion in the middle of a split request may leave the rest of it unexpected
         await self.fault(port, cfg.ERR_POISON, inject, "poisoned completion", may=bits(cfg.ERR_UNEXP_CPL))
@@ -279,9 +277,8 @@ class Faults:
             return "hang"
 
         async def inject():
-            completer.fault = hook
-            await self.read_script(port, count, timeout=(self.config(port).cto_us + 4) * TICK + 4000, partial=partial)
-            completer.fault = None
+            await self.read_script(port, count, timeout=(self.config(port).cto_us + 4) * TICK + 4000, partial=partial,
+                                   hook=hook)
             self.check.expect(bool(taken), f"{what}: no MRd of port {port} was held")
             for _, completions in completer.held:
                 for cpl in completions[:1]:
@@ -556,9 +553,7 @@ class Faults:
             return status
 
         self.stats.errors[what] += 1
-        completer.fault = hook
-        await self.read_script(port, self.rng.randint(1, 2))
-        completer.fault = None
+        await self.read_script(port, self.rng.randint(1, 2), hook=hook)
         self.check.expect(bool(taken), f"{what}: no MRd reached the completer")
         await self.settle_exact(port, 0, 0, what)
 
@@ -576,12 +571,20 @@ class Faults:
             tasks.append(env.host.start_read(env.host_address(port, index % 2, offset), length, arid=self.next_id()))
         return tasks
 
-    async def read_script(self, port, count, timeout=8000, partial=False):
-        """Reads on their own IDs while the port's random host traffic waits, so that nothing queues behind."""
+    async def read_script(self, port, count, timeout=8000, partial=False, hook=None):
+        """Reads on their own IDs while the port's random host traffic waits, so that nothing queues behind.
+
+        The completer's fault hook is armed only once the port's random reads are answered, so that it takes
+        the script's reads. A held random read would hold the random AR queued behind it past the owed-beat
+        cap, and that is a host stall.
+        """
         traffic = self.traffic
+        completer = traffic.completers[port]
         traffic.host_paused[port] = True
         await self.wait_for(lambda: not traffic.host_busy(port), 8000, "port's host requests before the script")
+        completer.fault = hook
         tasks = self.read_tasks(port, count, partial)
         await self.wait_for(lambda: all(task.done() for task in tasks), timeout, "script reads answered")
+        completer.fault = None
         traffic.host_paused[port] = False
         return tasks
