@@ -307,6 +307,7 @@ class InterleavedCompleter:
             last = self.last_sent
             if last is not None and last is not entry and last in self.pending:
                 self.stats.count("host read completions", f"interleaved across tags port {self.port}")
+                self.stats.count("host read completions", "interleaved across tags")
             self.last_sent = entry
             self.link.send(entry[1].pop(0))
             if not entry[1]:
@@ -544,14 +545,13 @@ def _traffic_points():
     for port in range(2):
         for window in range(2):
             points += [("host writes", f"port {port} window {window}"), ("host reads", f"port {port} window {window}")]
-        points += [("ECAM", f"Type 0 read port {port}"), ("ECAM", f"Type 0 write port {port}"),
-                   ("host read completions", f"split port {port}"),
-                   ("host read completions", f"interleaved across tags port {port}")]
+        points += [("host read completions", f"split port {port}")]
     for size in range(4):
         points += [("host writes", f"size {size}"), ("host reads", f"size {size}")]
     points += [("host writes", "unaligned start"), ("host reads", "unaligned start"),
                ("host write strobes", "random drop"), ("host write strobes", "from address and length"),
-               ("ECAM", "Type 1 read port 1")]
+               ("ECAM", "Type 0 read"), ("ECAM", "Type 0 write"), ("ECAM", "Type 1 read"),
+               ("host read completions", "interleaved across tags")]
     points += [("device writes", name) for name in ("one DW", "above 4 GB", "MPS", "unaligned, several memory beats")]
     points += [("device reads", name) for name in ("one DW", "above 4 GB", "above 512 B")]
     points += [("interrupts", "MSI sent"), ("interrupts", "INTx message sent"), ("MSI", "messages")]
@@ -588,6 +588,10 @@ MERGED_COVER = {
            for name in ("zero length", "one DW, enables with a hole", "QW pair, enables with a hole")]
         + [("device reads", "zero length"), ("ECAM", "CRS answers armed"), ("INTx level changes", "port 0"),
            ("ECAM", "Type 1 write port 1"), ("ECAM", "Type 1 read port 0"), ("ECAM", "Type 1 write port 0"),
+           ("ECAM", "Type 1 read port 1"), ("ECAM", "Type 0 read port 0"), ("ECAM", "Type 0 write port 0"),
+           ("ECAM", "Type 0 read port 1"), ("ECAM", "Type 0 write port 1"),
+           ("host read completions", "interleaved across tags port 0"),
+           ("host read completions", "interleaved across tags port 1"),
            ("INTx level changes", "port 1")]
     ),
     "random_errors": [("errors injected", name) for name in (
@@ -971,6 +975,7 @@ class Traffic:
         byte = rng.randrange(0, 4, 1 << size)
         write = rng.random() < 0.4
         self.stats.count("ECAM", f"Type {config_type} {'write' if write else 'read'} port {port}")
+        self.stats.count("ECAM", f"Type {config_type} {'write' if write else 'read'}")
         register = rng.choice(CFG_WRITABLE) if write else rng.randrange(0, 64)
         address = self._ecam_address(bus, device, function, register, byte)
         arid = self._id(port, not write)
