@@ -21,7 +21,8 @@ from .rand_support import (
 
 SEEDS = {
     "random_traffic": [1, 2, 3, 4, 5, 6, 7, 8],
-    "random_errors": [1, 2, 3, 4, 5, 6, 7, 8],
+    # Seed 103 brings an unexpected completion and a timeout after a first split into the merged cover
+    "random_errors": [1, 2, 3, 4, 5, 6, 7, 8, 103],
     "reset_pulses_under_traffic": [1, 2, 3, 4],
 }
 
