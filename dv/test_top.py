@@ -298,6 +298,24 @@ def test_top_level(case, simulation_pool):
         pytest.fail(failure_text(*case, reason, output), pytrace=False)
 
 
+def test_random_merged_cover(simulation_pool):
+    """The fixed seeds of each random test reach every merged cover point together."""
+    cases = [case for case in CASES if case[0] == "test_random" and _case_id(case) not in KNOWN_ISSUES]
+    assert cases, "no random cases discovered"
+    for case in cases:
+        future = simulation_pool.get(case)
+        if future is None:
+            launch(*case)
+        else:
+            future.result()
+    if str(DV_DIR) not in sys.path:
+        sys.path.insert(0, str(DV_DIR))
+    from tests import rand_support
+
+    folders = [str(run_dir(*case)) for case in cases]
+    assert rand_support.main(folders) == 0, "merged cover of the random tests missed points, see the output above"
+
+
 METRICS = []
 
 
