@@ -69,9 +69,10 @@ test-top:
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# Both suites again on their own coverage build, at the machine's parallelism
+# Both suites again on their own coverage build, COV_JOBS simulations at a
+# time (by default SND_JOBS, or every core the run may use)
 COV_F    := rtl/snd_rc_cov.f
-COV_JOBS ?= $(JOBS)
+COV_JOBS ?=
 
 .PHONY: coverage lint-cov
 

@@ -156,7 +156,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", nargs=3, metavar=("MODULE", "TESTCASE", "SEED"))
     parser.add_argument("--build", action="store_true", help="only build the top-level coverage model")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("SND_COV_JOBS", os.cpu_count() or 1)))
+    # SND_COV_JOBS, or the top-level harness's count (SND_JOBS or every usable core)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("SND_COV_JOBS") or test_top._jobs()))
     arguments = parser.parse_args()
 
     if arguments.build:
