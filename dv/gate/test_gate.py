@@ -7,7 +7,6 @@ import logging
 
 import cocotb
 from cocotb.triggers import Combine, Timer
-from cocotb.types import LogicArray
 
 from tb.common import CLOCK_PS
 from tb.env import DOORBELL, SYSTEM_MEMORY, Env
@@ -26,8 +25,10 @@ MIXED_ROUNDS = 3
 async def pre_reset(dut):
     """Clock the netlist in reset before the agents start.
 
-    The netlist starts from X and the link model reads link_disable from the
-    first clock edge on, so the flops are reset by hand first.
+    The netlist outputs are X until the first clock edge in reset. The
+    cocotbext-axi host master follows only edges of rst_n, and the
+    environment drives rst_n low before it creates the master, so its B and
+    R channels sample valid from the first clock edge on.
     """
     dut.rst_n.value = 0
     for _ in range(PRE_RESET_CYCLES):
@@ -36,34 +37,6 @@ async def pre_reset(dut):
         dut.clk.value = 1
         await Timer(CLOCK_PS // 2, unit="ps")
     dut.clk.value = 0
-
-
-class StrobedData:
-    """Memory W data with the bytes of clear strobes read as zero.
-
-    A RAM word never written, or read while written, is X in the netlist run,
-    so the unused lanes of a partial W beat can be X, which AXI leaves
-    undefined. A strobed byte is passed on as
-    it is, so an X there still fails the test.
-    """
-
-    def __init__(self, data, strobe):
-        self.data = data
-        self.strobe = strobe
-
-    @property
-    def value(self):
-        data = self.data.value
-        if data.is_resolvable:
-            return data
-        bits = list(str(data))
-        strobe = str(self.strobe.value)
-        lanes = len(strobe)
-        for lane in range(lanes):
-            if strobe[lanes - 1 - lane] == "0":
-                first = len(bits) - 8 * (lane + 1)
-                bits[first:first + 8] = "0" * 8
-        return LogicArray("".join(bits))
 
 
 def random_bytes(env, count):
@@ -147,7 +120,6 @@ async def gate_main_path(dut):
     """Host writes and reads and device writes, reads and MSI on both ports."""
     await pre_reset(dut)
     env = Env(dut)
-    env.memory.w["wdata"] = StrobedData(dut.m_axi_wdata, dut.m_axi_wstrb)
     logging.getLogger(f"cocotb.{dut._name}.s_axi").setLevel(logging.WARNING)
     await env.start()
 

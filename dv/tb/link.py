@@ -258,12 +258,14 @@ class LinkModel:
             rx_valid = self._rx_next(cycle, in_reset)
 
     def _link_step(self, cycle, in_reset):
-        disable = int(self.link_disable.value)
+        # link_disable is not read in reset, because a netlist drives X there
+        # until the first clock edge of reset.
+        disable = 1 if in_reset else int(self.link_disable.value)
         if self.forced_down > 0:
             self.forced_down -= 1
             self.train_count = 0
             want = False
-        elif disable or in_reset:
+        elif disable:
             self.train_count = 0
             want = False
         else:

@@ -170,6 +170,23 @@ class MemorySlave:
         self.reads = []
         self.r_current = None
 
+    def _w_beat(self, cycle):
+        """W data and strobe, with only the strobed bytes resolved."""
+        strobe = int(self.w["wstrb"].value)
+        data = self.w["wdata"].value
+        if data.is_resolvable:
+            return data.to_unsigned(), strobe
+
+        # A clear lane can be X in a netlist run, which AXI allows, and reads
+        # as zero. An X in a strobed lane fails the check.
+        value = 0
+        for lane in range(BUS_BYTES):
+            if (strobe >> lane) & 1:
+                byte = data[8 * lane + 7:8 * lane]
+                if self.checker.expect(byte.is_resolvable, f"memory W byte {lane} strobed but {byte} at cycle {cycle}"):
+                    value |= byte.to_unsigned() << (8 * lane)
+        return value, strobe
+
     async def _run(self):
         aw_ready = w_ready = ar_ready = 0
         b_valid = r_valid = 0
@@ -198,7 +215,7 @@ class MemorySlave:
             if w_ready and int(self.w["wvalid"].value):
                 self.w_beats += 1
                 self.w_cycles.append(cycle)
-                self.w_current.append((int(self.w["wdata"].value), int(self.w["wstrb"].value)))
+                self.w_current.append(self._w_beat(cycle))
                 if int(self.w["wlast"].value):
                     self.pending_w.append((self.w_current, cycle))
                     self.w_current = []
