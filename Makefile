@@ -77,7 +77,7 @@ synth:
 	for corner in slow fast; do \
 	  SND_CORNER=$$corner SND_NETLIST=$(SYN_NET) SND_SDC=$(abspath syn/snd_rc.sdc) \
 	  SND_SRAM_MACROS="$(SYN_MACROS)" sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta_$$corner.log || exit 1; \
-	  grep -E "^(corner|worst|macro)" $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  grep -E "^(corner|worst|macro|failing (max|min) endpoints [0-9])" $(SYN_WORK)/sta_$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area|cells$$" $(SYN_WORK)/reports/ihp-sg13g2/snd_rc/base/synth_stat.txt | tail -2
 	@$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py $(dir $(SYN_NET))mem.json | grep -E "^- "

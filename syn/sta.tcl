@@ -70,6 +70,11 @@ proc path_line {path} {
     [unit_of $start]/[unit_of $end] $start $end]
 }
 
+proc at_macro {pin macros} {
+  if {[catch {get_property [get_cells -of_objects $pin] ref_name} ref]} { return 0 }
+  return [expr {[lsearch -exact $macros $ref] >= 0}]
+}
+
 foreach delay {max min} {
   puts "worst $delay paths: slack, logic levels, units, start and end"
   set paths [find_timing_paths -path_delay $delay -group_path_count 100000 -endpoint_path_count 1 \
@@ -77,7 +82,9 @@ foreach delay {max min} {
   set worst [dict create]
   set count [dict create]
   set index 0
+  set macro_ends 0
   foreach path $paths {
+    incr macro_ends [at_macro [get_property $path endpoint] $macros]
     set line [path_line $path]
     set units [lindex $line 2]
     if {$index < 20} {
@@ -87,6 +94,7 @@ foreach delay {max min} {
     dict incr count $units
     if {![dict exists $worst $units]} { dict set worst $units $line }
   }
+  puts [format "failing %s endpoints %d, at macro pins %d" $delay [llength $paths] $macro_ends]
   puts "failing $delay endpoints by units: count, worst slack, logic levels, start and end"
   dict for {units line} $worst {
     lassign $line slack levels - start end
