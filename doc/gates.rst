@@ -36,7 +36,44 @@ compile instead of passing silently.
 The simulation is functional only. Timing is covered by static timing
 analysis, and no SDF is annotated.
 
-2. Reset from X
+2. Synthesized Netlist
+======================
+
+``make synth`` runs the synthesis step of the OpenROAD flow on the whole top
+(Yosys with ``read_slang``, ``-noabc``) and then OpenSTA on the netlist at
+the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with a 12.5 ns
+clock. The timing is taken before placement, without wire parasitics and
+with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
+sections 3 and 4 used the netlist of the RTL of commit 8edde2e. Its size
+is given in the following table.
+
+==========================  =============================================
+Figure                      Value
+==========================  =============================================
+Cells, macros included      274,750
+Chip area                   9.01 mm2 (9,014,827 um2)
+SRAM macros                 40 (24 of 64x32, 8 of 256x32, 8 of 512x32 bits)
+==========================  =============================================
+
+The timing of the same netlist is given in the following table.
+
+==================================  ==============  ==============
+Figure                              Slow corner     Fast corner
+==================================  ==============  ==============
+Worst setup slack                   +2.252 ns       +4.031 ns
+Worst hold slack before CTS         -0.799 ns       -0.353 ns
+Hold total negative slack           -827.043 ns     -385.777 ns
+Failing hold endpoints              1,449           1,492
+Failing hold endpoints at macros    1,449           1,492
+==================================  ==============  ==============
+
+Every failing hold endpoint is an input pin of an SRAM macro. The worst are
+the write data pins of the DMA staging RAM, the downstream posted data RAM
+and the RX posted buffer, each driven by a flop with no logic between. Hold
+is repaired after clock tree synthesis, which ``make synth`` does not run,
+and no layout figure is given here.
+
+3. Reset from X
 ===============
 
 The testbench ``snd_gate_xcheck_tb`` starts the netlist with every flop and
@@ -69,7 +106,7 @@ The testbench prints one line per output with its value at the end of reset
 and whether it stayed known, then the number of outputs, sample points and
 failures.
 
-3. Main-Path Test
+4. Main-Path Test
 =================
 
 The cocotb test ``gate_main_path`` in ``dv/gate/test_gate.py`` runs on the
@@ -88,14 +125,19 @@ following traffic on both ports:
 The scoreboard checks every TLP, AXI transfer, MSI and memory byte against
 the reference model, and the test checks the read data and the MSI count.
 
-Two adaptations are needed because the netlist starts from X. The flops are
-clocked in reset for 3 cycles before the agents start, because the link
-model reads ``link_disable`` from the first clock edge on. The memory agent
-reads the W data bytes of clear strobes as zero, because a partial beat can
+The agents of the RTL tests ignore the outputs while ``rst_n`` is low. The
+link model takes ``link_disable`` as high in reset, and the memory agent
+resolves only the strobed bytes of a W beat, because a partial beat can
 carry X in its unused lanes, which AXI leaves undefined. An X in a strobed
-byte still fails the test.
+byte fails the test.
 
-4. Running
+One adaptation remains. The host master from cocotbext-axi follows only
+edges of ``rst_n`` and is created while ``rst_n`` is already low, so it
+samples the X valid outputs of the host port from the first clock edge on.
+The test therefore clocks the netlist in reset for 3 cycles before the
+environment starts.
+
+5. Running
 ==========
 
 ``make gates`` runs ``dv/gate/run_gates.py`` on the netlist of ``make
@@ -105,22 +147,23 @@ netlist built elsewhere is given with ``GATE_NET``. Results go to
 compile, the reset check, the cocotb result or the monitor summary is
 missing, and when either check fails. It runs outside CI.
 
-The results of the run on the 272,168-cell netlist are given in the
+The results of the run on the netlist of section 2 are given in the
 following table. Times are wall-clock seconds on the shared build machine,
 one core per run, and the run needs about 3 GB of memory.
 
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     42       35   pass, 42 outputs known at 17 sample points
-Main path        38       123  pass, 1,147 cycles, 7,337 checks, seed 1
+Reset from X     32       31   pass, 42 outputs known at 17 sample points
+Main path        36       146  pass, 1,147 cycles, 3,167 checks, seed 1
 ===============  =======  ===  ====================================================
 
 Loading the netlist takes 30 to 45 seconds of each run, and the main-path
-test simulates about 10 cycles per second. The whole target took 4
-minutes. In the main-path run, three cycles wrote and read one line of an
-RX posted buffer together (port 0 odd bank, port 1 even and odd banks), and
-the test passed with those read words X.
+test simulates about 8 to 10 cycles per second. The whole target took
+about 4.5 minutes. The SRAM monitor found no cycle that wrote and read one
+line of a macro together, so no read word was set to X, and the path of the
+memory agent that resolves a beat with X in its unused lanes was not taken
+in this run.
 
 The runs cover the synthesized netlist only. The routed netlist, delays,
 other seeds and reset with traffic running are not simulated at gate level.
