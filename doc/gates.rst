@@ -44,14 +44,14 @@ analysis, and no SDF is annotated.
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with a 12.5 ns
 clock. The timing is taken before placement, without wire parasitics and
 with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
-sections 3 and 4 used the netlist of the RTL of commit 8edde2e. Its size
-is given in the following table.
+sections 3 and 4 used the netlist of the RTL of commit ed66464, which is
+unchanged up to commit 77baad0. Its size is given in the following table.
 
 ==========================  =============================================
 Figure                      Value
 ==========================  =============================================
-Cells, macros included      274,750
-Chip area                   9.01 mm2 (9,014,827 um2)
+Cells, macros included      276,988
+Chip area                   9.04 mm2 (9,037,715 um2)
 SRAM macros                 40 (24 of 64x32, 8 of 256x32, 8 of 512x32 bits)
 ==========================  =============================================
 
@@ -149,18 +149,18 @@ missing, and when either check fails. It runs outside CI.
 
 The results of the run on the netlist of section 2 are given in the
 following table. Times are wall-clock seconds on the shared build machine,
-one core per run, and the run needs about 3 GB of memory.
+one core per run.
 
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     32       31   pass, 42 outputs known at 17 sample points
-Main path        36       146  pass, 1,147 cycles, 3,167 checks, seed 1
+Reset from X     39       27   pass, 42 outputs known at 17 sample points
+Main path        33       145  pass, 1,147 cycles, 3,167 checks, seed 1
 ===============  =======  ===  ====================================================
 
-Loading the netlist takes 30 to 45 seconds of each run, and the main-path
+Loading the netlist takes 30 to 40 seconds of each run, and the main-path
 test simulates about 8 to 10 cycles per second. The whole target took
-about 4.5 minutes. The SRAM monitor found no cycle that wrote and read one
+4.1 minutes. The SRAM monitor found no cycle that wrote and read one
 line of a macro together, so no read word was set to X, and the path of the
 memory agent that resolves a beat with X in its unused lanes was not taken
 in this run.
