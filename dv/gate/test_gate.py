@@ -6,13 +6,11 @@
 import logging
 
 import cocotb
-from cocotb.triggers import Combine, Timer
+from cocotb.triggers import Combine
 
-from tb.common import CLOCK_PS
 from tb.env import DOORBELL, SYSTEM_MEMORY, Env
 from tb.tlp import make_mrd, make_mwr
 
-PRE_RESET_CYCLES = 3
 HOST_BYTES = 64
 DEVICE_BYTES = 96
 DEVICE_WRITES = 3
@@ -20,23 +18,6 @@ DEVICE_READ_DWORDS = 24
 MIXED_HOST = 6
 MIXED_DEVICE = 6
 MIXED_ROUNDS = 3
-
-
-async def pre_reset(dut):
-    """Clock the netlist in reset before the agents start.
-
-    The netlist outputs are X until the first clock edge in reset. The
-    cocotbext-axi host master follows only edges of rst_n, and the
-    environment drives rst_n low before it creates the master, so its B and
-    R channels sample valid from the first clock edge on.
-    """
-    dut.rst_n.value = 0
-    for _ in range(PRE_RESET_CYCLES):
-        dut.clk.value = 0
-        await Timer(CLOCK_PS // 2, unit="ps")
-        dut.clk.value = 1
-        await Timer(CLOCK_PS // 2, unit="ps")
-    dut.clk.value = 0
 
 
 def random_bytes(env, count):
@@ -118,7 +99,6 @@ async def mixed(env, vector):
 @cocotb.test()
 async def gate_main_path(dut):
     """Host writes and reads and device writes, reads and MSI on both ports."""
-    await pre_reset(dut)
     env = Env(dut)
     logging.getLogger(f"cocotb.{dut._name}.s_axi").setLevel(logging.WARNING)
     await env.start()

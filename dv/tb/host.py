@@ -18,6 +18,7 @@ class HostMaster:
     def __init__(self, dut, rng):
         self.rng = rng
         self.axi = AxiMaster(AxiBus.from_prefix(dut, "s_axi"), dut.clk, dut.rst_n, reset_active_level=False)
+        self._hold_until_reset_ends(dut)
         self.monitor = HostMonitor(dut)
         self._masks = {}
         writer = self.axi.write_if
@@ -38,6 +39,26 @@ class HostMaster:
             await original_send(beat)
 
         writer.w_channel.send = masked_send
+
+    def _hold_until_reset_ends(self, dut):
+        """Keep the master in its own reset until rst_n first rises.
+
+        The master follows only edges of rst_n, and the environment drives
+        rst_n low before the master exists, so without this hold the master
+        would sample the design's X outputs of a netlist during reset.
+        """
+        writer, reader = self.axi.write_if, self.axi.read_if
+        parts = [writer, reader, writer.aw_channel, writer.w_channel, writer.b_channel,
+                 reader.ar_channel, reader.r_channel]
+        for part in parts:
+            part.assert_reset(True)
+
+        async def release():
+            await RisingEdge(dut.rst_n)
+            for part in parts:
+                part.assert_reset(False)
+
+        cocotb.start_soon(release())
 
     def backpressure(self, aw=0.0, w=0.0, b=0.0, ar=0.0, r=0.0):
         channels = (
