@@ -32,7 +32,9 @@ cover points is reached.
 
 ``make formal`` runs ``formal/run.sh``, which runs every ``formal/*.sby`` in
 ``build/formal/`` with a limit of 330 seconds each (``FORMAL_ONLY`` selects
-proofs by name). It prints one line per proof (name, mode, engine, depth,
+proofs by name). The proofs run side by side, as many at once as the machine
+has cores or as ``FORMAL_JOBS`` gives, each single-threaded in its own
+folder. When all have ended it prints one line per proof (name, mode, engine, depth,
 result, seconds), then ``N passed, M failed`` with the total time. The depth
 is the induction length for ``prove`` (a dash for ``abc pdr``), the bound
 for ``bmc`` and the search depth for ``cover``. A proof passes only when sby
