@@ -13,11 +13,12 @@ APB agents and the transaction-level reference model. Expected values come
 from the reference model or from the cocotbext-pcie endpoint and root
 complex, never from the design.
 
-Two kinds of bound modules are compiled into every simulation. The checkers
-(``rtl/snd_rc_chk.f``) hold the concurrent assertions. The cover modules
-(``rtl/snd_rc_cov.f``), one per unit and named ``snd_<unit>_cov``, hold the
-cover properties of section 3. Both are bound to the unit's top module and
-read its internal signals, so the shipped RTL carries neither. The cover
+Two kinds of bound modules are used. The checkers (``rtl/snd_rc_chk.f``) hold
+the concurrent assertions and are compiled into every simulation. The cover
+modules (``rtl/snd_rc_cov.f``), one per unit and named ``snd_<unit>_cov``,
+hold the cover properties of section 3 and are compiled into the coverage
+build of section 2.1 and into ``make lint``. Both are bound to the unit's top
+module and read its internal signals, so the shipped RTL carries neither. The cover
 properties use only boolean expressions, ``##1`` and counters kept inside
 the cover module, because Verilator does not check the sequence operators
 ``or``, ``within`` and ``[->N]``.
@@ -31,13 +32,14 @@ the cover module, because Verilator does not check the sequence operators
 ``make coverage`` (``dv/coverage/run.sh``) runs both suites again on a
 coverage build of their own, so ``make test`` keeps its plain build and its
 verdicts. ``dv/coverage/collect.py`` starts the unit testbenches under pytest
-with the plugin ``dv/coverage/hooks.py`` and runs the top-level cases of
-``dv/test_top.py`` through that harness at ``COV_JOBS`` parallel simulations
-(the number of cores by default). The hooks move every Verilator build from
-``build/<name>`` to ``build/cov/<name>``, add ``--coverage-line
---coverage-user`` with the exclusion file ``dv/coverage/exclude.vlt``, and
-add to a unit build the cover module beside each bound checker of its source
-list. The top-level build adds ``rtl/snd_rc_cov.f`` to the checkers.
+with the plugin ``dv/coverage/hooks.py`` and, at the same time, runs the
+top-level cases of ``dv/test_top.py`` through that harness, ``COV_JOBS``
+simulations at a time (by default ``SND_JOBS``, or every core the run may
+use). The hooks move every Verilator build from ``build/<name>`` to
+``build/cov/<name>``, add ``--coverage-line --coverage-user`` with the
+exclusion file ``dv/coverage/exclude.vlt``, and add to a unit build the cover
+module beside each bound checker of its source list. The top-level build adds
+``rtl/snd_rc_cov.f`` to the checkers.
 
 Each simulation gets ``+verilator+coverage+file+`` with its own file in
 ``build/cov/data`` and ``--coverage-per-instance``, which keeps the cover
@@ -255,22 +257,22 @@ trigger.
 -----------
 
 The figures of the latest run of ``make coverage`` are given in the following
-table. It ran ``COV_JOBS=4`` on the eight-core build machine while other jobs
-kept its load between 20 and 40, passed all 157 test cases (154 top-level
-cases and the three unit testbenches) and merged their 157 data files. The
-run took 887 s from start to report.
+table. It ran with ``COV_JOBS=4`` on the eight-core build machine while other
+jobs kept its load near 10, passed all 158 test cases (155 top-level cases
+and the three unit testbenches) and merged their 158 data files. The run
+took 529 s from start to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
-line coverage, shipped RTL     95.3 % (553 of 580)     at least 90 %
+line coverage, shipped RTL     95.4 % (555 of 582)     at least 90 %
 branch coverage, shipped RTL   99.2 % (817 of 824)     at least 90 %
 cover points hit               166 of 166              all
 =============================  ======================  ==============
 
-``make coverage`` prints the count of every cover point. Eighteen points are
+``make coverage`` prints the count of every cover point, and 18 of them are
 hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
-``c_partial_cpl_at_expiry``, ``c_rx_mrdlk``, ``c_rx_cpl_locked`` and 13 of the
+``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 13 of the
 42 error and trigger pairs of ``snd_containment_cov``.
 
 4.2 Points not reached
