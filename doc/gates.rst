@@ -44,8 +44,9 @@ analysis, and no SDF is annotated.
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with a 12.5 ns
 clock. The timing is taken before placement, without wire parasitics and
 with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
-sections 3 and 4 used the netlist of the RTL of commit ed66464, which is
-unchanged up to commit 77baad0. Its size is given in the following table.
+sections 3 and 4 used the netlist of the RTL of commit 838bcbd. Only bound
+checkers and cover modules, which synthesis does not read, changed in rtl/
+after it. Its size is given in the following table.
 
 ==========================  =============================================
 Figure                      Value
@@ -131,11 +132,10 @@ resolves only the strobed bytes of a W beat, because a partial beat can
 carry X in its unused lanes, which AXI leaves undefined. An X in a strobed
 byte fails the test.
 
-One adaptation remains. The host master from cocotbext-axi follows only
-edges of ``rst_n`` and is created while ``rst_n`` is already low, so it
-samples the X valid outputs of the host port from the first clock edge on.
-The test therefore clocks the netlist in reset for 3 cycles before the
-environment starts.
+The host master from cocotbext-axi follows only edges of ``rst_n`` and is
+created while ``rst_n`` is already low, so the environment holds it in its
+own reset until ``rst_n`` first rises. Without that hold it would sample the
+X valid outputs of the host port from the first clock edge on.
 
 5. Running
 ==========
@@ -154,13 +154,13 @@ one core per run.
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     39       27   pass, 42 outputs known at 17 sample points
-Main path        33       145  pass, 1,147 cycles, 3,167 checks, seed 1
+Reset from X     35       25   pass, 42 outputs known at 17 sample points
+Main path        29       128  pass, 1,144 cycles, 3,167 checks, seed 1
 ===============  =======  ===  ====================================================
 
 Loading the netlist takes 30 to 40 seconds of each run, and the main-path
 test simulates about 8 to 10 cycles per second. The whole target took
-4.1 minutes. The SRAM monitor found no cycle that wrote and read one
+3.9 minutes. The SRAM monitor found no cycle that wrote and read one
 line of a macro together, so no read word was set to X, and the path of the
 memory agent that resolves a beat with X in its unused lanes was not taken
 in this run.
