@@ -159,8 +159,8 @@ Main path        29       128  pass, 1,144 cycles, 3,167 checks, seed 1
 ===============  =======  ===  ====================================================
 
 Loading the netlist takes 30 to 40 seconds of each run, and the main-path
-test simulates about 8 to 10 cycles per second. The whole target took
-3.9 minutes. The SRAM monitor found no cycle that wrote and read one
+test simulates about 8 to 10 cycles per second. The two runs took
+about 4 minutes. The SRAM monitor found no cycle that wrote and read one
 line of a macro together, so no read word was set to X, and the path of the
 memory agent that resolves a beat with X in its unused lanes was not taken
 in this run.

@@ -11,7 +11,9 @@ faulty device is contained per port without stalling the host.
 
 The specification is `doc/interface.rst`. The design review is
 `doc/design_review.rst`, the protocol models are described in
-`doc/models.rst`, and the formal proofs in `doc/formal.rst`.
+`doc/models.rst`, the formal proofs in `doc/formal.rst`, the test plan and
+coverage in `doc/test_plan.rst`, the gate-level runs in `doc/gates.rst` and
+the unit layouts in `doc/layout.rst`.
 
 ## Block diagram
 
@@ -60,15 +62,24 @@ The specification is `doc/interface.rst`. The design review is
 | `make setup` | installs the pinned Python packages |
 | `make lint` | Verilator `-Wall` and slang on the shipped build and on the build with the bound checkers |
 | `make elab` | Yosys (`read_slang`) elaboration, fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | the unit testbenches (`dv/unit`) and the top-level suite (`dv/test_top.py`) on Verilator with assertions on |
+| `make test` | the unit testbenches (`dv/unit`) and the top-level suite (`dv/test_top.py`) on Verilator with assertions on, directed and constrained-random on fixed seeds |
+| `make coverage` | the unit and top-level suites on a coverage build, merged line and branch coverage of the shipped RTL and every cover point of the test plan |
+| `make formal` | SymbiYosys proofs and cover runs, side by side, each with a 330 s limit |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proof of one row |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2 with SRAM macros, then OpenSTA at the slow and fast corners |
-| `make model` | the two Murphi models with rumur, outside CI |
-| `make formal` | SymbiYosys proofs, outside CI |
-| `make mutants` | the mutation table run, outside CI |
+| `make gates` | Icarus runs of the synthesized netlist with the PDK's cell and SRAM models: reset from X and a main-path test |
+| `make pnr` | the stock OpenROAD flow unit by unit (`UNIT` selects one) and the report check `syn/pnr_check.py` |
+| `make model` | the two Murphi models with rumur |
 | `make format` | Verible formatting of the RTL |
 
-The CI entry point is `.ci/run`, which installs the packages and runs
-`make lint`, `make elab` and `make test`.
+The CI entry point is `.ci/run`. It installs the packages (ccache from
+Debian, the Python packages with `make setup`), checks the tools, and runs
+`make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
+`make mutants`, printing the wall time of each. `make synth`, `make gates`,
+`make pnr` and `make model` run outside CI. The top-level suite runs one
+simulation per core, or `SND_JOBS` at once. `make mutants` runs one mutant
+per two cores (`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
+unit testbenches.
 
 ## Measured results
 
@@ -85,30 +96,61 @@ buffered.
 | RX beats accepted during streaming DMA, per port | at least 94 % | 100 % on both ports | `make test` |
 | Every host request of two contained ports answered at the 60-beat cap | at most 128 cycles | 121 cycles | `make test` |
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
+| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (555 of 582) | `make coverage` |
+| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.2 % (817 of 824) | `make coverage` |
+| Cover points of the test plan hit | all | 166 of 166 | `make coverage` |
+| Proofs decided within their limit | all | 17 of 17 pass, the slowest in 44 s | `make formal` |
+| Deliberate test bugs killed, proved equivalent or waived | all 30, at most 2 waived | 27 killed, 1 proved, 2 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.252 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.031 ns | `make synth` |
-| Cells and area after synthesis, 40 SRAM macros included | none | 272,168 cells, 9.01 mm2 | `make synth` |
+| Cells and area after synthesis, 40 SRAM macros included | none | 276,988 cells, 9.04 mm2 | `make synth` |
+| Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
+| Synthesized netlist, main-path test on both ports | pass | pass, 1,144 cycles, 3,167 checks | `make gates` |
+PNR_ROWS
+
+The formal proofs of the latest `make formal` run are given in the following
+table. Depth is the induction length of a `prove` run (a dash for PDR, which
+has none) and the search depth of a `cover` run. No proof is bounded.
+
+| Proof | Unit | Sizes | Mode | Depth | Engine | Result | Seconds |
+|---|---|---|---|---|---|---|---|
+| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
+| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
+| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 8 |
+| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 6 |
+| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 2 |
+| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 3 |
+| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 2 |
+| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 29 |
+| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 13 |
+| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 8 |
+| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 38 |
+| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 44 |
+| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 16 |
+| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 8 |
+| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 13 |
+| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 4 |
+| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 15 |
+
+The 30 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
+faults drawn across the seven units and applied to copies, never to the
+product. In the latest `make mutants` run 27 were killed by the test that
+each row names, m14 was proved equivalent by k-induction on a miter
+(`dv/mutants/prove.sh`), and m01 and m25 are waived with the reasons given
+in their rows.
 
 ## Known issues
 
 The following items are open. Each is a missed target, a feature not yet
-built, a test finding not yet fixed, or a limit found by a model.
+built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| Hold before placement | open until layout | flop to SRAM macro pins miss hold by up to 0.8 ns (slow) and 0.35 ns (fast) before clock tree synthesis; hold repair after the clock tree is expected to fix them, but `make pnr` has not been run |
-| `make pnr` and the gate-level netlist test | not built | the synthesized design has about 272,000 cells, so the layout must run unit by unit; no layout and no netlist simulation from X exist yet |
-| Coverage target (90 % of lines and branches) | not built | a coverage build of the top-level suite wrote no coverage file, because the cocotb Verilator embedding exits through `exit()` before the simulator's coverage write; no figure exists |
-| Formal proof `sched_credit` | time-out | the credit proof of the scheduler (depth 12) reached the 330 s limit in the latest `make formal` run, made with a synthesis on the same host; it passed in 272 s on the same RTL in an earlier run, so its depth must come down or its limit go up with a reason |
-| Bounded proofs | limit | the scheduler ordering (depth 10), tracker tags (depth 7) and receive window (depth 14) proofs are bounded, so full queues are left to simulation (`make formal`, results in `doc/formal.rst`) |
-| Mutation survivors m01, m14, m20, m25 | test findings | 26 of 30 deliberate test bugs are killed (`make mutants`); the four survivors need a new test or an equivalence proof, and `make mutants` is not yet part of CI because of them. By reading, m14 changes a default that appears unused once a request ends and m25 changes the reset value of `msi_data`, which is not observed while `msi_valid` is low (no proof run), while m20 marks the other port's posted data as read out and needs a test |
-| Release with `dl_up` already high again | open case | when a link model raises `dl_up` while `link_disable` is still high, the released port sees no rise of `dl_up`, stays contained until `dl_up` falls, and then needs a second release; a link in the Disabled state does not do this, and the specification does not cover it yet |
-| Late completion after the quarantine | limit (model MC-2) | a completion arriving more than one timeout period after its request expired, with a byte count and lower address that match a newer request on the reused tag value, is taken as that request's data (specification section 8.3) |
-| Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
+KNOWN_ROWS
 
 ## Packages
 
 The testbench uses cocotb 2.1.0, cocotbext-axi 0.1.28, cocotbext-pcie 0.2.16,
 cocotbext-apb 1.1.0 and pytest 9.2.0 from PyPI, Verilator 5.052, slang and
-Yosys with `read_slang`, and the OpenROAD flow with the IHP SG13G2 PDK for
-synthesis.
+Yosys with `read_slang`, SymbiYosys with Bitwuzla, Icarus Verilog, and the
+OpenROAD flow with the IHP SG13G2 PDK for synthesis and layout.
