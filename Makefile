@@ -14,6 +14,13 @@ PIP_PKGS  := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-pcie==0.2.16 \
 
 export TMPDIR ?= /tmp
 
+# Every Verilator build goes through one compiler cache when ccache is
+# installed, because the Verilator runtime files compile alike in each bench,
+# each copy of the mutation run and the top level.
+export OBJCACHE         ?= $(notdir $(shell command -v ccache))
+export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
+export CCACHE_NOHASHDIR := true
+
 .PHONY: all setup lint format test test-unit test-top elab model synth clean
 
 all: lint test elab
@@ -41,13 +48,42 @@ format:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+UNIT_BENCHES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/test_*.py)))))
+UNIT_RUNS    := $(addprefix test-unit-,$(UNIT_BENCHES))
+
+.PHONY: $(UNIT_RUNS)
+
 test: test-unit test-top
 
+# The benches build and run side by side, and each log is printed whole when
+# its bench ends.
 test-unit:
-	$(PYTHON) -m pytest -q dv/unit
+	@$(MAKE) --no-print-directory --output-sync=target -j$(words $(UNIT_RUNS)) $(UNIT_RUNS)
+
+$(UNIT_RUNS): test-unit-%:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/unit/$*
 
 test-top:
 	$(PYTHON) -m pytest -q dv/test_top.py
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Both suites again on their own coverage build, COV_JOBS simulations at a
+# time (by default SND_JOBS, or every core the run may use)
+COV_F    := rtl/snd_rc_cov.f
+COV_JOBS ?=
+
+.PHONY: coverage lint-cov
+
+coverage:
+	SND_COV_JOBS=$(COV_JOBS) dv/coverage/run.sh
+
+lint: lint-cov
+
+lint-cov:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHK_F) -f $(COV_F) --top-module $(TOP)
+	slang --quiet $(SLANG_W) -f $(RTL_F) -f $(CHK_F) -f $(COV_F) --top $(TOP)
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -77,7 +113,7 @@ synth:
 	for corner in slow fast; do \
 	  SND_CORNER=$$corner SND_NETLIST=$(SYN_NET) SND_SDC=$(abspath syn/snd_rc.sdc) \
 	  SND_SRAM_MACROS="$(SYN_MACROS)" sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta_$$corner.log || exit 1; \
-	  grep -E "^(corner|worst|macro)" $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  grep -E "^(corner|worst|macro|failing (max|min) endpoints [0-9])" $(SYN_WORK)/sta_$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area|cells$$" $(SYN_WORK)/reports/ihp-sg13g2/snd_rc/base/synth_stat.txt | tail -2
 	@$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py $(dir $(SYN_NET))mem.json | grep -E "^- "
@@ -124,8 +160,9 @@ pnr-check:
 # -----------------------------------------------------------------------------
 # Mutation run, one-line faults from dv/mutants/mutants.tsv
 # -----------------------------------------------------------------------------
-# Four mutants at a time, each in its own copy with its own Verilator build
-MUT_JOBS ?= 4
+# One mutant per two cores, each in its own copy with its own Verilator build
+# on every core. More copies at once overran the 900 s build limit under load.
+MUT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 .PHONY: mutants
 

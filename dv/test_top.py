@@ -39,17 +39,25 @@ BUILD_ARGS = [
 for file_list in FILE_LISTS:
     BUILD_ARGS += ["-f", file_list]
 
-# Tests that fail because of a listed known issue of the design
-KNOWN_ISSUES = {
-    "random_traffic": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
-    "random_errors": "receive checker a_read_not_written: a W-path read of the posted buffer starts at the half RX writes",
-    "reset_pulses_under_traffic": "seed 2: receive checker a_read_not_written, as random_traffic",
-}
+# Cases that fail because of a listed known issue of the design, keyed by case
+# (module.test.sSEED) so that the other seeds of a test still count. A listed
+# case that passes is reported, so that its entry is removed.
+KNOWN_ISSUES = {}
 
 
 # =============================================================================
 # Build
 # =============================================================================
+def _jobs():
+    """Parallel simulations and build jobs: SND_JOBS, or every core this process may use."""
+    value = os.environ.get("SND_JOBS", "")
+    if not value:
+        return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os.cpu_count() or 1)
+    if not value.isdigit() or int(value) < 1:
+        raise SystemExit(f"SND_JOBS must be a positive integer, not {value!r}")
+    return int(value)
+
+
 def _file_list_sources(root, path, seen=None):
     seen = set() if seen is None else seen
     sources = []
@@ -95,7 +103,7 @@ def build():
     import cocotb_tools.runner as cocotb_runner
     from cocotb_tools.runner import get_runner
 
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = _jobs()
     stamp_file = BUILD / "build.stamp"
     root = _source_root()
     stamp = _build_stamp(root)
@@ -240,22 +248,32 @@ def _params():
     params = []
     for case in CASES:
         marks = []
-        if case[1] in KNOWN_ISSUES:
-            marks.append(pytest.mark.xfail(strict=False, reason=KNOWN_ISSUES[case[1]]))
+        if _case_id(case) in KNOWN_ISSUES:
+            marks.append(pytest.mark.xfail(strict=True, reason=KNOWN_ISSUES[_case_id(case)]))
         params.append(pytest.param(case, id=_case_id(case), marks=marks))
     return params
 
 
+def test_known_issues_name_cases():
+    """A known issue whose case no longer exists would hide nothing and is an error."""
+    unknown = sorted(set(KNOWN_ISSUES) - {_case_id(case) for case in CASES})
+    assert not unknown, f"KNOWN_ISSUES names no discovered case: {unknown}"
+
+
 @pytest.fixture(scope="session")
 def simulation_pool(request):
-    build()
+    # The runner exits when Verilator is missing, and pytest neither caches
+    # that for the session nor reports it plainly, so it is raised as an error.
+    try:
+        build()
+    except SystemExit as error:
+        raise RuntimeError(f"top-level build failed: {error}") from None
     wanted = []
     for item in request.session.items:
         callspec = getattr(item, "callspec", None)
         if callspec is not None and "case" in callspec.params and item.name.startswith("test_top_level"):
             wanted.append(callspec.params["case"])
-    workers = max(1, min(8, os.cpu_count() or 1))
-    executor = ThreadPoolExecutor(max_workers=workers)
+    executor = ThreadPoolExecutor(max_workers=_jobs())
     futures = {case: executor.submit(launch, *case) for case in wanted}
     yield futures
     executor.shutdown(wait=True)
@@ -278,6 +296,24 @@ def test_top_level(case, simulation_pool):
             METRICS.append(record)
     if not passed:
         pytest.fail(failure_text(*case, reason, output), pytrace=False)
+
+
+def test_random_merged_cover(simulation_pool):
+    """The fixed seeds of each random test reach every merged cover point together."""
+    cases = [case for case in CASES if case[0] == "test_random" and _case_id(case) not in KNOWN_ISSUES]
+    assert cases, "no random cases discovered"
+    for case in cases:
+        future = simulation_pool.get(case)
+        if future is None:
+            launch(*case)
+        else:
+            future.result()
+    if str(DV_DIR) not in sys.path:
+        sys.path.insert(0, str(DV_DIR))
+    from tests import rand_support
+
+    folders = [str(run_dir(*case)) for case in cases]
+    assert rand_support.main(folders) == 0, "merged cover of the random tests missed points, see the output above"
 
 
 METRICS = []

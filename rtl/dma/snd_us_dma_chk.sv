@@ -66,6 +66,8 @@ module snd_us_dma_chk
     // Internal
     input logic [OUTSTANDING_W-1:0]                     outstanding,
     input logic [    NUM_PORTS-1:0]                     wr_rd_en,
+    input logic [    NUM_PORTS-1:0][      PRX_HALF_W-1:0] wr_rd_half,
+    input worder_t                                      wr_order,
     input logic [    NUM_PORTS-1:0]                     msi_rd_en,
     input logic [    NUM_PORTS-1:0]                     ar_grant,
     input logic [    NUM_PORTS-1:0][      RD_IDX_W-1:0] walk_idx,
@@ -191,6 +193,7 @@ module snd_us_dma_chk
 
   // W beats per burst against AWLEN, bursts in AW order from first presentation
   logic [AXI_LEN_W-1:0] aw_len_q    [AW_QUEUE];
+  logic [ MEM_ID_W-1:0] aw_id_q     [AW_QUEUE];
   logic [          6:0] aw_wr;
   logic [          6:0] aw_rd;
   logic                 aw_shown;
@@ -211,6 +214,7 @@ module snd_us_dma_chk
       aw_shown <= m_axi_awvalid && !m_axi_awready;
       if (aw_first) begin
         aw_len_q[aw_wr[5:0]] <= m_axi_awlen;
+        aw_id_q[aw_wr[5:0]]  <= m_axi_awid;
         aw_wr                <= aw_wr + 1'b1;
       end
       if (m_axi_wvalid && m_axi_wready) begin
@@ -241,6 +245,49 @@ module snd_us_dma_chk
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid && m_axi_bready |-> outstanding != '0);
+
+  // ===========================================================================
+  // Nothing of a gated port first presented
+  // ===========================================================================
+  // Every output register loads from the gate of the cycle before, so a
+  // transfer first presented in cycle t needs the gate low in cycle t-1.
+  // The containment unit raises the gate in cycle d+1 for a detection in
+  // cycle d, which gives the d+2 rule of the port.
+  logic ar_shown;
+  logic w_shown;
+  logic msi_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_shown <= 1'b0;
+      w_shown  <= 1'b0;
+      msi_held <= 1'b0;
+    end else begin
+      ar_shown <= m_axi_arvalid && !m_axi_arready;
+      w_shown  <= m_axi_wvalid && !m_axi_wready;
+      msi_held <= msi_valid && !msi_ready;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gate
+    a_gate_aw :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aw_first && (m_axi_awid == MEM_ID_W'(p)) |-> !$past(gate[p]));
+
+    a_gate_ar :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !ar_shown && ((m_axi_arid >> SLOT_W) == MEM_ID_W'(p)) |-> !$past(gate[p]));
+
+    // W beats still owed to an issued AW go out without strobes
+    a_gate_w_strobe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !w_shown && (aw_id_q[aw_rd[5:0]] == MEM_ID_W'(p)) && $past(gate[p])
+        |-> (m_axi_wstrb == '0));
+
+    a_gate_msi :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      msi_valid && !msi_held && (msi_port == PORT_W'(p)) |-> !$past(gate[p]));
+  end
 
   // ===========================================================================
   // Fences
@@ -311,6 +358,17 @@ module snd_us_dma_chk
 
     a_buffer_read_owner :
     assert property (@(posedge clk) disable iff (!rst_n) !(wr_rd_en[p] && msi_rd_en[p]));
+
+    // A W-path read starts at a half that holds payload of the burst's own TLP
+    logic [PRX_HALF_W-1:0] wr_read_offset;
+    logic [PRX_HALF_W-1:0] wr_tlp_halves;
+
+    assign wr_read_offset = wr_rd_half[p] - wr_order.cmd.base;
+    assign wr_tlp_halves  = PRX_HALF_W'(((WR_DW_W + 1)'(wr_order.cmd.dws) + (WR_DW_W + 1)'(3)) >> 2);
+
+    a_wr_read_in_tlp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_rd_en[p] |-> (wr_order.port == PORT_W'(p)) && (wr_read_offset < wr_tlp_halves));
 
     // =========================================================================
     // Completion stream
@@ -559,6 +617,8 @@ bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
     .cpl_keep          (cpl_keep),
     .outstanding       (outstanding),
     .wr_rd_en          (wr_rd_en),
+    .wr_rd_half        (wr_rd_half),
+    .wr_order          (u_wr.order),
     .msi_rd_en         (msi_rd_en),
     .ar_grant          (ar_grant),
     .walk_idx          ({g_read[1].u_rdq.walk_idx, g_read[0].u_rdq.walk_idx}),

@@ -40,6 +40,7 @@ module snd_host_bridge_chk
     input logic [  NUM_PORTS:0] aw_dest,
     input logic [HOST_ID_W-1:0] aw_id,
     input logic [          1:0] r_src,
+    input rkind_e               r_kind,
     input logic [          1:0] b_src,
 
     // Per-port tables
@@ -61,12 +62,14 @@ module snd_host_bridge_chk
     input logic    [NUM_PORTS-1:0][RT_IDX_W:0] rt_head,
     input logic    [NUM_PORTS-1:0]             rt_issue_adv,
     input logic    [NUM_PORTS-1:0]             spl_valid,
+    input logic    [NUM_PORTS-1:0][         5:0] spl_lines,
     input np_req_t [NUM_PORTS-1:0]             spl_req,
     input logic    [NUM_PORTS-1:0]             rty_valid,
     input np_req_t [NUM_PORTS-1:0]             rty_req,
     input logic    [NUM_PORTS-1:0]             beat_valid,
     input rbeat_t  [NUM_PORTS-1:0]             beat,
     input logic    [NUM_PORTS-1:0]             beat_take,
+    input logic    [NUM_PORTS-1:0]             rt_empty,
 
     // Local answers and W path queues
     input logic                         lrd_alloc_valid,
@@ -95,6 +98,7 @@ module snd_host_bridge_chk
 );
 
   localparam int IDS = 1 << HOST_ID_W;
+  localparam int RING_USE_MAX = (1 << AXI_LEN_W) / 2 + 1;
   localparam int DESTS = NUM_PORTS + 1;
 
   // ===========================================================================
@@ -143,6 +147,19 @@ module snd_host_bridge_chk
     assert property (@(posedge clk) disable iff (!rst_n) ring_used[p] <= (RING_LINE_W + 1)'($unsigned(
         RING_LINES
     )));
+
+    // The splitter does not wait for ring room, because the AR cap bounds the
+    // lines in use. A change of the cap or the read table that breaks the
+    // bound fails here before the ring can overflow.
+    a_ring_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spl_valid[p] |-> (ring_used[p] + (RING_LINE_W + 1)'(spl_lines[p])) <=
+                         (RING_LINE_W + 1)'($unsigned(RING_LINES)));
+
+    a_ring_use_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spl_valid[p] |-> (ring_used[p] + (RING_LINE_W + 1)'(spl_lines[p])) <=
+                         (RING_LINE_W + 1)'($unsigned(RING_USE_MAX)));
     assert property (@(posedge clk) disable iff (!rst_n) cfgwr_count[p] <= (WQ_IDX_W + 1)'($unsigned(
         WQ_DEPTH
     )));
@@ -159,6 +176,28 @@ module snd_host_bridge_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(p_valid));
+
+  // ===========================================================================
+  // No completion data of a cut port first presented on R
+  // ===========================================================================
+  // The R register loads from the port state of the cycle before, so a data
+  // beat first presented in cycle t needs the port usable in cycle t-1. A
+  // beat of a cut port carries the contained response instead.
+  logic r_shown;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_shown <= 1'b0;
+    end else begin
+      r_shown <= rvalid && !rready;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gate
+    a_gate_r_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rvalid && !r_shown && (r_src == 2'($unsigned(p))) && $past(cut[p]) |-> (r_kind != RK_DATA));
+  end
 
   // ===========================================================================
   // Owed-beat cap
@@ -341,6 +380,18 @@ module snd_host_bridge_chk
     a_rt_order :
     assert property (@(posedge clk) disable iff (!rst_n) retire |-> (stamp[head] == next_out));
 
+    // A head entry retires before it is fully issued only while contained,
+    // and the splitter skips it in the same cycle, so the issue pointer is
+    // never left behind the head
+    a_issue_not_dragged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retire && (rt_issue[p] == rt_head[p]) |-> rt_issue_adv[p]);
+
+    // The scheduler's NP queue holds as many requests as there are tags in
+    // flight, so a request never waits in the NP register
+    a_np_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n) np_valid[p] |-> np_ready[p]);
+
     a_rt_issue_once :
     assert property (@(posedge clk) disable iff (!rst_n)
       spl_valid[p] |-> live[issue] && !issued[issue] && !met_cut[issue] && !cut[p] &&
@@ -349,6 +400,13 @@ module snd_host_bridge_chk
     a_rt_retry_head :
     assert property (@(posedge clk) disable iff (!rst_n)
       rty_valid[p] |-> live[head] && !met_cut[head] && (rty_req[p].entry == head));
+
+    // Free and empty as the record has them, so no entry is lost
+    a_rt_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_alloc_ready[p] == (live != '1));
+
+    a_rt_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) rt_empty[p] == (live == '0));
 
     a_rt_contained :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -387,6 +445,7 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .aw_dest(aw_dest),
     .aw_id(aw_id_q),
     .r_src(u_resp.r_src_q),
+    .r_kind(u_resp.r_kind_q),
     .b_src(u_resp.b_src_q),
     .rd_alloc_valid(rd_alloc_valid),
     .rd_alloc_ready(rd_alloc_ready),
@@ -407,12 +466,14 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .rt_head({g_port[1].u_rd.head_q, g_port[0].u_rd.head_q}),
     .rt_issue_adv({g_port[1].u_rd.issue_adv, g_port[0].u_rd.issue_adv}),
     .spl_valid(spl_valid),
+    .spl_lines({g_port[1].u_rd.spl_nlines, g_port[0].u_rd.spl_nlines}),
     .spl_req(spl_req),
     .rty_valid(rty_valid),
     .rty_req(rty_req),
     .beat_valid(beat_valid),
     .beat(beat),
     .beat_take(beat_take),
+    .rt_empty(rd_empty),
     .lrd_alloc_valid(lrd_alloc_valid),
     .lrd_ready(lrd_ready),
     .lwr_alloc_valid(lwr_alloc_valid),
