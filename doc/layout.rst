@@ -163,11 +163,11 @@ the hold slack in the table covers those pins.
 
 The following misses remain. Each is given with its best figure.
 
-* host_decode misses setup by 2.147 ns at the slow corner. The window
-  compare, the first-hit select of the window offset and the 52-bit address
-  add are in series between ports that each keep 4.0 ns. An RTL change
-  (translated addresses added in parallel with the compare, or a register on
-  the decode result) is proposed.
+* host_decode missed setup by 2.147 ns at the slow corner, because the
+  window compare, the first-hit select of the window offset and the 52-bit
+  address add were in series between ports that each keep 4.0 ns. The
+  decoder now translates every window in parallel with its compare. That
+  change came after this run, and host_decode has not been laid out again.
 * sched misses setup by 1.115 ns at the slow corner on ``cpl_ready``, which
   is a combinational function of the posted queue head, the posted credit
   check and the arbiter. An RTL change that takes the credit check off that
