@@ -459,44 +459,44 @@ staging slots  The AR arbiter grants only a request. Memory returns a beat
 5.1 Latest run
 --------------
 
-The results of the latest ``make formal`` run on the merged tree are given
-in the following table. The depth is the induction length for ``prove``
+The results of the latest ``make formal`` run, made by ``.ci/run`` on a
+clean checkout with the 17 proofs side by side, are given in the following
+table. The depth is the induction length for ``prove``
 with ``smtbmc``, none for ``abc pdr``, and the search depth for ``cover``.
 Sizes are those set by the harness (section 3). The times were measured on
-a shared 8-thread host under load from other builds (load average between
-15 and 35), so they vary from run to run.
+a shared 8-thread host under load from other builds (load average about
+12), so they vary from run to run.
 
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 Proof          Unit                                 Sizes                  Mode   Depth  Engine           Result  Time (s)
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 cont_bound     ``snd_containment``                  2 ports                prove  none   abc pdr          pass    2
-cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    2
-dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    8
-dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    6
-dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    2
-host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    3
-host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    2
-host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    29
-rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    13
-rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    8
-rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    38
-sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    44
-sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    16
-sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    8
-sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    13
-tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    4
-tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    15
+cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    3
+dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    20
+dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    17
+dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    6
+host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    8
+host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    6
+host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    67
+rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    41
+rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    30
+rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    72
+sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    85
+sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    51
+sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    25
+sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    42
+tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    14
+tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    29
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 
-The run ended with 17 passed and 0 failed in 214 s. No proof is bounded.
+The run ended with 17 passed and 0 failed in 91 s. No proof is bounded.
 Every ``prove`` run closed by induction or by PDR, and every cover run
 reached all of its cover points, at the steps given in section 3 for each
 harness. The cover runs write no trace files (``vcd off`` for the tracker,
-host and DMA harnesses), which keeps them short. Two earlier runs of the
-same proofs on this host, on the branch before its latest merges of main
-and under heavier load, passed all 17 in 462 s and 243 s. The slowest proof
-in any of the three runs was ``sched_chk`` at 144 s, against the limit of
-330 s.
+host and DMA harnesses), which keeps them short. Earlier runs of the same
+proofs on this host, one after another and under heavier load, passed all
+17 in 214 s to 462 s. The slowest proof in any of these runs was
+``sched_chk`` at 144 s, against the limit of 330 s.
 
 5.2 Counterexamples
 -------------------

@@ -54,6 +54,11 @@ the unit layouts in `doc/layout.rst`.
 | Per-port containment with three trigger modes, first-error log, memory drain and link hold-down | tested at top level |
 | APB4 register file and C header `sw/snd_rc_regs.h`, kept equal by a test | tested in the register unit testbench |
 | The same enumeration, MMIO and DMA scripts compared with cocotbext-pcie's own root complex | tested at top level |
+| Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 21 fixed seeds | tested at top level |
+| RAMs behind one two-port wrapper; no read meets a write of the same address in one cycle, asserted in every simulation, and the simulation model returns X for such a read | tested at top level |
+
+This revision is not a release. Release 1.0 needs `make pnr` to pass for
+every unit, and the known issues below list what is still open.
 
 ## Make targets
 
@@ -76,7 +81,9 @@ The CI entry point is `.ci/run`. It installs the packages (ccache from
 Debian, the Python packages with `make setup`), checks the tools, and runs
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants`, printing the wall time of each. `make synth`, `make gates`,
-`make pnr` and `make model` run outside CI. The top-level suite runs one
+`make pnr` and `make model` run outside CI. The latest `.ci/run` on a clean
+checkout took 21 minutes on 8 cores with other jobs running (load about 12),
+against an aim of half an hour. The top-level suite runs one
 simulation per core, or `SND_JOBS` at once. `make mutants` runs one mutant
 per two cores (`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
 unit testbenches.
@@ -86,7 +93,9 @@ unit testbenches.
 The following figures were measured on this revision. Each names the target
 that measured it. Timing after synthesis is taken before placement, without
 wire parasitics, and with the reset input left untimed because it is not yet
-buffered.
+buffered. The unit layouts ran on an earlier revision whose RTL differs only
+in the host read splitter, the window decode and the DMA W path, none of
+which is part of a unit that passed.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -96,41 +105,44 @@ buffered.
 | RX beats accepted during streaming DMA, per port | at least 94 % | 100 % on both ports | `make test` |
 | Every host request of two contained ports answered at the 60-beat cap | at most 128 cycles | 121 cycles | `make test` |
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
-| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (555 of 582) | `make coverage` |
-| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.2 % (817 of 824) | `make coverage` |
+| Completion timeout, CTO 50 us and 64 us (4,000 and 5,120 cycles), four reads each | fires no earlier than programmed and at most one 80-cycle tick after | SLVERR 4,023 to 4,078 and 5,138 to 5,193 cycles after the MRd, R path included | `make test` |
+| Containment gate after detection | within 2 cycles | proved at the containment unit's outputs (`cont_gate`), asserted at the AXI pins in every simulation | `make formal`, `make test` |
+| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (555 of 582 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.2 % (817 of 824 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 166 of 166 | `make coverage` |
-| Proofs decided within their limit | all | 17 of 17 pass, the slowest in 44 s | `make formal` |
+| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 85 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 30, at most 2 waived | 27 killed, 1 proved, 2 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.252 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.031 ns | `make synth` |
 | Cells and area after synthesis, 40 SRAM macros included | none | 276,988 cells, 9.04 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,144 cycles, 3,167 checks | `make gates` |
-PNR_ROWS
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 3 of the 17 units (dma_post, regs, dma_cplout); dma_rd fails hold; 13 units have no final report, 10 of them not run | `make pnr` |
 
-The formal proofs of the latest `make formal` run are given in the following
-table. Depth is the induction length of a `prove` run (a dash for PDR, which
-has none) and the search depth of a `cover` run. No proof is bounded.
+The formal proofs of the latest `make formal` run (17 side by side, 91 s in
+all) are given in the following table. Depth is the induction length of a
+`prove` run (a dash for PDR, which has none) and the search depth of a
+`cover` run. No proof is bounded.
 
 | Proof | Unit | Sizes | Mode | Depth | Engine | Result | Seconds |
 |---|---|---|---|---|---|---|---|
 | `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
-| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
-| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 8 |
-| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 6 |
-| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 2 |
-| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 3 |
-| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 2 |
-| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 29 |
-| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 13 |
-| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 8 |
-| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 38 |
-| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 44 |
-| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 16 |
-| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 8 |
-| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 13 |
-| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 4 |
-| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 15 |
+| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 3 |
+| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 20 |
+| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 17 |
+| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 6 |
+| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 8 |
+| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 6 |
+| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 67 |
+| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 41 |
+| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 30 |
+| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 72 |
+| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 85 |
+| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 51 |
+| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 25 |
+| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 42 |
+| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 14 |
+| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 29 |
 
 The 30 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
@@ -146,7 +158,17 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-KNOWN_ROWS
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); dma_post, regs and dma_cplout pass `syn/pnr_check.py`, and the other units have no passing run yet (`doc/layout.rst`) |
+| Layout of dma_rd, two attempts | hold miss | after detailed routing two SRAM data pins miss hold by 0.142 ns (slow) and 0.076 ns (fast), with setup +0.062 ns (slow) on the staging read data, which leaves the unit straight from the macro |
+| Layout of sched, one attempt | setup miss | `cpl_ready` misses setup by 1.115 ns (slow) after global routing, because the posted credit check and the arbiter lie in front of an output that the unit SDC gives a 4.0 ns output delay; the run had not ended |
+| Layout of host_decode, one attempt | setup miss | -2.147 ns (slow) after global routing on the RTL before the window translation was moved in parallel with the compare; the run was stopped in detailed routing and the current RTL has not been laid out |
+| Layout of cont, one attempt | no final report | the run was still in detailed routing; after global routing every slack was positive (+1.175 ns setup, +0.203 ns hold at the worst corners) |
+| Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,449 and 1,492 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units not yet laid out have no figure |
+| Unreachable host-bridge branches | dead logic kept | the issue-pointer drag arm of the read table (`snd_host_rd`) and the NP register hold (`snd_host_np`) cannot be reached, as `a_issue_not_dragged` and `a_np_not_held` assert in every simulation; their lines count as not hit in the coverage figures, the drag arm carries waived mutant m01, and its removal waits for a replacement row of the mutation table |
+| Type 1 configuration requests | test limit | no device sits below the link models, so every Type 1 request of the tests is answered UR; a successful Type 1 completion is not exercised |
+| Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data; software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
+| Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`); the step to the AXI pins is checked by always-on assertions in every simulation, not proved |
+| Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
 ## Packages
 
