@@ -292,9 +292,6 @@ by kind:
   and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
   ``snd_host_resp.sv``), where the register file already maps the unused
   encodings to legal ones,
-* the hold of a non-posted request in ``snd_host_np.sv`` while the
-  scheduler's NP queue is full, which cannot happen because the queue holds
-  16 requests and every request holds one of the 16 tags in flight,
 * the issue pointer dragged by a read retired before it was issued in
   ``snd_host_rd.sv``, because only a contained entry is retired without its
   data, and the splitter skips a contained entry in that same cycle.

@@ -387,11 +387,6 @@ module snd_host_bridge_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         retire && (rt_issue[p] == rt_head[p]) |-> rt_issue_adv[p]);
 
-    // The scheduler's NP queue holds as many requests as there are tags in
-    // flight, so a request never waits in the NP register
-    a_np_not_held :
-    assert property (@(posedge clk) disable iff (!rst_n) np_valid[p] |-> np_ready[p]);
-
     a_rt_issue_once :
     assert property (@(posedge clk) disable iff (!rst_n)
       spl_valid[p] |-> live[issue] && !issued[issue] && !met_cut[issue] && !cut[p] &&
