@@ -291,10 +291,7 @@ by kind:
   known values (the trigger decode in ``snd_containment.sv``, the MRRS decode
   and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
   ``snd_host_resp.sv``), where the register file already maps the unused
-  encodings to legal ones,
-* the issue pointer dragged by a read retired before it was issued in
-  ``snd_host_rd.sv``, because only a contained entry is retired without its
-  data, and the splitter skips a contained entry in that same cycle.
+  encodings to legal ones.
 
 For the first kind, Verilator reports 0 for every arm of a case whose arms
 return from the function, while the same case written as assignments to a

@@ -342,7 +342,7 @@ module snd_host_bridge_chk
         if (cut[p]) begin
           met_cut <= met_cut | live;
         end
-        if (rt_issue_adv[p] || (retire && (rt_issue[p] == rt_head[p]))) begin
+        if (rt_issue_adv[p]) begin
           issued[issue] <= 1'b1;
         end
         if (beat_take[p]) begin
@@ -381,11 +381,11 @@ module snd_host_bridge_chk
     assert property (@(posedge clk) disable iff (!rst_n) retire |-> (stamp[head] == next_out));
 
     // A head entry retires before it is fully issued only while contained,
-    // and the splitter skips it in the same cycle, so the issue pointer is
-    // never left behind the head
-    a_issue_not_dragged :
+    // and the splitter skips it in the same cycle, so the issue pointer never
+    // falls behind the head
+    a_issue_not_behind :
     assert property (@(posedge clk) disable iff (!rst_n)
-        retire && (rt_issue[p] == rt_head[p]) |-> rt_issue_adv[p]);
+        (rt_issue[p] - rt_head[p]) <= (rt_tail[p] - rt_head[p]));
 
     a_rt_issue_once :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -452,14 +452,7 @@ module snd_host_rd
       end else if (spl_grant) begin
         spl_fresh_q <= 1'b0;
       end
-
-      // An entry answered before it was issued drags the issue pointer along
-      if (r_retire && (issue_q == head_q) && !issue_adv) begin
-        issue_q     <= issue_q + 1'b1;
-        spl_fresh_q <= 1'b1;
-      end else begin
-        issue_q <= issue_next;
-      end
+      issue_q <= issue_next;
 
       // R progress
       if (beat_take) begin

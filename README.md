@@ -164,7 +164,6 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Layout of host_decode, one attempt | setup miss | -2.147 ns (slow) after global routing on the RTL before the window translation was moved in parallel with the compare; the run was stopped in detailed routing and the current RTL has not been laid out |
 | Layout of cont, one attempt | no final report | the run was still in detailed routing; after global routing every slack was positive (+1.175 ns setup, +0.203 ns hold at the worst corners) |
 | Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,449 and 1,492 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units not yet laid out have no figure |
-| Unreachable read-table branch | dead logic kept | the issue-pointer drag arm of the read table (`snd_host_rd`) cannot be reached, as `a_issue_not_dragged` asserts in every simulation; its lines count as not hit in the coverage figures, it carries waived mutant m01, and its removal waits for a replacement row of the mutation table |
 | Type 1 configuration requests | test limit | no device sits below the link models, so every Type 1 request of the tests is answered UR; a successful Type 1 completion is not exercised |
 | Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data; software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`); the step to the AXI pins is checked by always-on assertions in every simulation, not proved |
