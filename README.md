@@ -146,10 +146,14 @@ all) are given in the following table. Depth is the induction length of a
 
 The 30 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
-product. In the latest `make mutants` run 27 were killed by the test that
-each row names, m14 was proved equivalent by k-induction on a miter
-(`dv/mutants/prove.sh`), and m01 and m25 are waived with the reasons given
-in their rows.
+product. In the latest full `make mutants` run 27 were killed by the test
+that each row names, m14 was proved equivalent by k-induction on a miter
+(`dv/mutants/prove.sh`), and m01 and m25 were waived. Row m01 has since left
+the table, because the read-table branch it changed was removed. Its
+replacement m31 was drawn from the host unit's control lines and killed by
+the cycle watchdog of its named test, in a run of m31 and m02 alone in which
+m02 was also killed. m25 is the one waived row, with the reason given in the
+row.
 
 ## Known issues
 
