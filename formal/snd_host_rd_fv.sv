@@ -122,6 +122,15 @@ module snd_host_rd_fv
     assume (!spl_grant || spl_valid);
     assume (!rty_grant || rty_valid);
     assume (!beat_take || beat_valid);
+
+    // Requests as the decoder lets them through: bursts of at most the bus
+    // width and single-beat ECAM accesses
+    if (alloc_valid) begin
+      assume (alloc_size <= 3'd3);
+      if (alloc_cfg) begin
+        assume ((alloc_len == '0) && (alloc_size <= 3'd2));
+      end
+    end
   end
 
   // ===========================================================================
@@ -162,7 +171,7 @@ module snd_host_rd_fv
       if (cut) begin
         met_cut <= met_cut | live;
       end
-      if (u_rd.issue_adv || (retire && (u_rd.issue_q == u_rd.head_q))) begin
+      if (u_rd.issue_adv) begin
         issued[issue_idx] <= 1'b1;
       end
       if (beat_take) begin
@@ -193,6 +202,12 @@ module snd_host_rd_fv
 
   assign count    = u_rd.tail_q - u_rd.head_q;
   assign unissued = u_rd.tail_q - u_rd.issue_q;
+
+  // Byte offset of the head's next beat, past 4 KB for a burst that crosses it
+  logic [12:0] r_pos;
+
+  assign r_pos = (13'(u_rd.rt_addr[head_idx][11:0]) & ~((13'd1 << u_rd.rt_size[head_idx]) - 13'd1)) +
+                 (13'(beats) << u_rd.rt_size[head_idx]);
 
   always_comb begin
     if (started && rst_n) begin
@@ -248,6 +263,47 @@ module snd_host_rd_fv
         assert ((count != '0) && !met_cut[head_idx]);
       end
       assert (u_rd.r_beat_q == beats);
+
+      // Burst shape and splitter progress, so that the head cannot retire
+      // before its last request is granted
+      for (int i = 0; i < DEPTH; i++) begin
+        if (live[i]) begin
+          assert (u_rd.rt_size[i] <= 3'd3);
+          assert (u_rd.rt_end[i] == ((13'(u_rd.rt_addr[i][11:0]) & ~((13'd1 << u_rd.rt_size[i]) - 13'd1)) +
+                                     ((13'(u_rd.rt_len[i]) + 13'd1) << u_rd.rt_size[i])));
+          if (u_rd.rt_cfg[i]) begin
+            assert ((u_rd.rt_len[i] == '0) && (u_rd.rt_size[i] <= 3'd2));
+          end
+          if (!issued[i] && (IDX_W'(i) != issue_idx)) begin
+            assert (u_rd.rt_lines[i] == '0);
+          end
+        end
+      end
+      if (unissued == '0) begin
+        assert (u_rd.spl_fresh_q);
+      end else begin
+        if (u_rd.spl_fresh_q) begin
+          assert (u_rd.rt_lines[issue_idx] == '0);
+        end else begin
+          assert (!u_rd.rt_cfg[issue_idx]);
+          assert (u_rd.spl_cur_q[3:0] == 4'd0);
+          assert (u_rd.spl_cur_q > 13'(u_rd.rt_addr[issue_idx][11:0]));
+          assert (u_rd.spl_cur_q < u_rd.rt_end[issue_idx]);
+          assert (u_rd.rt_lines[issue_idx] == 8'(u_rd.spl_cur_q[12:4] - 9'(u_rd.rt_addr[issue_idx][11:4])));
+        end
+      end
+      if (count == '0) begin
+        assert (u_rd.r_fresh_q);
+      end
+      if ((count != '0) && (unissued == count) && !u_rd.rt_cont[head_idx]) begin
+        if (u_rd.r_fresh_q) begin
+          assert (beats == '0);
+        end else if (!u_rd.rt_cfg[head_idx]) begin
+          assert (u_rd.r_addr_q == r_pos[11:0]);
+          assert (u_rd.r_off_q == 8'(r_pos[12:4] - 9'(u_rd.rt_addr[head_idx][11:4])));
+          assert (u_rd.r_off_q <= u_rd.rt_lines[head_idx]);
+        end
+      end
       assert ((count != '0) || (beats == '0));
       assert (beats <= len[head_idx] || (count == '0));
     end
