@@ -84,92 +84,93 @@ module snd_host_bridge
   // ===========================================================================
   // Unit wiring, flattened per port
   // ===========================================================================
-  logic    [  NUM_PORTS-1:0]                 rd_alloc_valid;
-  logic    [  NUM_PORTS-1:0]                 rd_alloc_ready;
-  logic    [  NUM_PORTS-1:0]                 rd_id_hit;
-  logic    [  NUM_PORTS-1:0]                 rd_empty;
-  logic    [  NUM_PORTS-1:0]                 spl_valid;
-  np_req_t [  NUM_PORTS-1:0]                 spl_req;
-  logic    [  NUM_PORTS-1:0]                 spl_grant;
-  logic    [  NUM_PORTS-1:0]                 rty_valid;
-  np_req_t [  NUM_PORTS-1:0]                 rty_req;
-  logic    [  NUM_PORTS-1:0]                 rty_grant;
-  logic    [  NUM_PORTS-1:0]                 beat_valid;
-  rbeat_t  [  NUM_PORTS-1:0]                 beat;
-  logic    [  NUM_PORTS-1:0]                 beat_take;
-  logic    [  NUM_PORTS-1:0]                 beat_done;
-  logic    [  NUM_PORTS-1:0][TLP_DATA_W-1:0] ring_data;
+  logic    [ NUM_PORTS-1:0]                 rd_alloc_valid;
+  logic    [ NUM_PORTS-1:0]                 rd_alloc_ready;
+  logic    [ NUM_PORTS-1:0]                 rd_id_hit;
+  logic    [ NUM_PORTS-1:0]                 rd_empty;
+  logic    [ NUM_PORTS-1:0]                 spl_valid;
+  np_req_t [ NUM_PORTS-1:0]                 spl_req;
+  logic    [ NUM_PORTS-1:0]                 spl_grant;
+  logic    [ NUM_PORTS-1:0]                 rty_valid;
+  np_req_t [ NUM_PORTS-1:0]                 rty_req;
+  logic    [ NUM_PORTS-1:0]                 rty_grant;
+  logic    [ NUM_PORTS-1:0]                 beat_valid;
+  rbeat_t  [ NUM_PORTS-1:0]                 beat;
+  logic    [ NUM_PORTS-1:0]                 beat_take;
+  logic    [ NUM_PORTS-1:0]                 beat_done;
+  logic    [ NUM_PORTS-1:0][TLP_DATA_W-1:0] ring_data;
 
-  logic    [  NUM_PORTS-1:0]                 wq_alloc_valid;
-  logic    [  NUM_PORTS-1:0]                 wq_alloc_ready;
-  logic    [  NUM_PORTS-1:0][  WQ_IDX_W-1:0] wq_alloc_idx;
-  logic    [  NUM_PORTS-1:0]                 wq_id_hit;
-  logic    [  NUM_PORTS-1:0]                 wq_empty;
-  logic    [  NUM_PORTS-1:0]                 wq_np_valid;
-  np_req_t [  NUM_PORTS-1:0]                 wq_np_req;
-  logic    [  NUM_PORTS-1:0]                 wq_np_grant;
-  logic    [  NUM_PORTS-1:0]                 b_head_valid;
-  logic    [  NUM_PORTS-1:0][ HOST_ID_W-1:0] b_head_id;
-  logic    [  NUM_PORTS-1:0][           1:0] b_head_resp;
-  logic    [  NUM_PORTS-1:0]                 b_take;
-  logic    [  NUM_PORTS-1:0]                 np_busy;
+  logic    [ NUM_PORTS-1:0]                 wq_alloc_valid;
+  logic    [ NUM_PORTS-1:0]                 wq_alloc_ready;
+  logic    [ NUM_PORTS-1:0][  WQ_IDX_W-1:0] wq_alloc_idx;
+  logic    [ NUM_PORTS-1:0]                 wq_id_hit;
+  logic    [ NUM_PORTS-1:0]                 wq_empty;
+  logic    [ NUM_PORTS-1:0]                 wq_np_valid;
+  np_req_t [ NUM_PORTS-1:0]                 wq_np_req;
+  logic    [ NUM_PORTS-1:0]                 wq_np_grant;
+  logic    [ NUM_PORTS-1:0]                 b_head_valid;
+  logic    [ NUM_PORTS-1:0][ HOST_ID_W-1:0] b_head_id;
+  logic    [ NUM_PORTS-1:0][           1:0] b_head_resp;
+  logic    [ NUM_PORTS-1:0]                 b_take;
+  logic    [ NUM_PORTS-1:0]                 np_busy;
 
-  logic                                      wcmd_valid;
-  wcmd_t                                     wcmd;
-  logic                                      wcmd_ready;
-  logic    [  NUM_PORTS-1:0]                 p_valid;
-  logic    [  NUM_PORTS-1:0]                 p_ready;
-  logic                                      p_sop;
-  logic                                      p_eop;
-  logic    [  TLP_HDR_W-1:0]                 p_hdr;
-  logic    [ TLP_DATA_W-1:0]                 p_data;
-  logic    [ TLP_KEEP_W-1:0]                 p_keep;
-  logic                                      local_wdone;
-  logic                                      wdone_valid;
-  logic                                      wdone_port;
-  logic    [   WQ_IDX_W-1:0]                 wdone_idx;
-  logic                                      pdone_a_valid;
-  logic                                      pdone_a_port;
-  logic    [   WQ_IDX_W-1:0]                 pdone_a_idx;
-  logic                                      pdone_b_valid;
-  logic                                      pdone_b_port;
-  logic    [   WQ_IDX_W-1:0]                 pdone_b_idx;
-  logic                                      cfgwr_valid;
-  logic                                      cfgwr_port;
-  logic    [   WQ_IDX_W-1:0]                 cfgwr_idx;
-  logic    [           31:0]                 cfgwr_data;
-  logic    [            3:0]                 cfgwr_be;
-  logic    [  NUM_PORTS-1:0]                 cfgwr_ready;
-  logic    [  NUM_PORTS-1:0]                 w_held;
-  logic                                      w_burst_end;
+  logic                                     wcmd_valid;
+  wcmd_t                                    wcmd;
+  logic                                     wcmd_ready;
+  logic    [ NUM_PORTS-1:0]                 p_valid;
+  logic    [ NUM_PORTS-1:0]                 p_ready;
+  logic                                     p_sop;
+  logic                                     p_eop;
+  logic    [ TLP_HDR_W-1:0]                 p_hdr;
+  logic    [TLP_DATA_W-1:0]                 p_data;
+  logic    [TLP_KEEP_W-1:0]                 p_keep;
+  logic                                     local_wdone;
+  logic                                     wdone_valid;
+  logic                                     wdone_port;
+  logic    [  WQ_IDX_W-1:0]                 wdone_idx;
+  logic                                     pdone_a_valid;
+  logic                                     pdone_a_port;
+  logic    [  WQ_IDX_W-1:0]                 pdone_a_idx;
+  logic                                     pdone_b_valid;
+  logic                                     pdone_b_port;
+  logic    [  WQ_IDX_W-1:0]                 pdone_b_idx;
+  logic                                     cfgwr_valid;
+  logic                                     cfgwr_port;
+  logic    [  WQ_IDX_W-1:0]                 cfgwr_idx;
+  logic    [          31:0]                 cfgwr_data;
+  logic    [           3:0]                 cfgwr_be;
+  logic    [ NUM_PORTS-1:0]                 cfgwr_ready;
+  logic    [ NUM_PORTS-1:0]                 w_held;
+  logic                                     w_burst_end;
 
-  logic                                      lrd_alloc_valid;
-  logic                                      lrd_ready;
-  logic                                      lwr_alloc_valid;
-  logic                                      lwr_ready;
-  logic    [    NUM_PORTS:0]                 ar_busy;
-  logic    [    NUM_PORTS:0]                 aw_busy;
-  logic    [  NUM_PORTS-1:0]                 port_busy;
+  logic                                     lrd_alloc_valid;
+  logic                                     lrd_ready;
+  logic                                     lwr_alloc_valid;
+  logic                                     lwr_ready;
+  logic    [   NUM_PORTS:0]                 ar_busy;
+  logic    [   NUM_PORTS:0]                 aw_busy;
+  logic    [ NUM_PORTS-1:0]                 port_busy;
 
   // ===========================================================================
   // AR register and decode
   // ===========================================================================
-  logic                                      ar_valid_q;
-  logic    [  HOST_ID_W-1:0]                 ar_id_q;
-  logic    [HOST_ADDR_W-1:0]                 ar_addr_q;
-  logic    [  AXI_LEN_W-1:0]                 ar_len_q;
-  logic    [            2:0]                 ar_size_q;
-  logic    [            1:0]                 ar_burst_q;
-  dec_t                                      ar_dec;
-  logic    [    NUM_PORTS:0]                 ar_hit;
-  logic    [    NUM_PORTS:0]                 ar_dest;
-  logic                                      ar_conflict;
-  logic                                      ar_room;
-  logic                                      ar_accept;
-  logic    [  NUM_PORTS-1:0]                 ar_cap_ok;
-  logic    [  NUM_PORTS-1:0]                 ar_stall;
+  logic                                     ar_valid_q;
+  logic                                     ar_load;
+  logic    [ HOST_ID_W-1:0]                 ar_id_q;
+  logic    [ AXI_LEN_W-1:0]                 ar_len_q;
+  logic    [           2:0]                 ar_size_q;
+  dec_t                                     ar_map;
+  dec_t                                     ar_dec;
+  logic    [   NUM_PORTS:0]                 ar_hit;
+  logic    [   NUM_PORTS:0]                 ar_dest;
+  logic                                     ar_conflict;
+  logic                                     ar_room;
+  logic                                     ar_accept;
+  logic    [ NUM_PORTS-1:0]                 ar_cap_ok;
+  logic    [ NUM_PORTS-1:0]                 ar_stall;
 
   assign s_axi_arready = rst_n && (!ar_valid_q || ar_accept);
+  assign ar_load       = s_axi_arready && s_axi_arvalid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,26 +181,43 @@ module snd_host_bridge
   end
 
   always_ff @(posedge clk) begin
-    if (s_axi_arready && s_axi_arvalid) begin
-      ar_id_q    <= s_axi_arid;
-      ar_addr_q  <= s_axi_araddr;
-      ar_len_q   <= s_axi_arlen;
-      ar_size_q  <= s_axi_arsize;
-      ar_burst_q <= s_axi_arburst;
+    if (ar_load) begin
+      ar_id_q <= s_axi_arid;
     end
   end
 
+  // The decoder holds the request fields, so every decode path starts at a
+  // flop. A read takes its ECAM address from the decode result and leaves the
+  // ECAM offset open.
   snd_host_decode u_ar_decode (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .port_cfg   (port_cfg),
       .ecam_enable(cfg.glb.ecam_enable),
       .ecam_base  (cfg.glb.ecam_base),
-      .usable     (usable),
-      .addr       (ar_addr_q),
-      .len        (ar_len_q),
-      .size       (ar_size_q),
-      .burst      (ar_burst_q),
-      .dec        (ar_dec)
+      .load       (ar_load),
+      .axi_addr   (s_axi_araddr),
+      .axi_len    (s_axi_arlen),
+      .axi_size   (s_axi_arsize),
+      .axi_burst  (s_axi_arburst),
+      .len_q      (ar_len_q),
+      .size_q     (ar_size_q),
+      // verilator lint_off PINCONNECTEMPTY
+      .ecam_q     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .dec        (ar_map)
   );
+
+  // A port that is not up answers with its contained response. The link
+  // state is applied here so that the decoder sees no input that changes
+  // from cycle to cycle other than its own flops.
+  always_comb begin
+    ar_dec = ar_map;
+    if (!ar_map.local_ans && !usable[ar_map.port]) begin
+      ar_dec.local_ans  = 1'b1;
+      ar_dec.local_kind = port_cfg[ar_map.port].resp_ones ? RK_ONES : RK_SLVERR;
+    end
+  end
 
   // Destination one-hot, bit NUM_PORTS is the local answer
   always_comb begin
@@ -239,21 +257,22 @@ module snd_host_bridge
   // ===========================================================================
   // AW register and decode
   // ===========================================================================
-  logic                   aw_valid_q;
-  logic [  HOST_ID_W-1:0] aw_id_q;
-  logic [HOST_ADDR_W-1:0] aw_addr_q;
-  logic [  AXI_LEN_W-1:0] aw_len_q;
-  logic [            2:0] aw_size_q;
-  logic [            1:0] aw_burst_q;
-  dec_t                   aw_dec;
-  logic [    NUM_PORTS:0] aw_hit;
-  logic [    NUM_PORTS:0] aw_dest;
-  logic                   aw_conflict;
-  logic                   aw_room;
-  logic                   aw_accept;
-  logic [  NUM_PORTS-1:0] aw_stall;
+  logic                 aw_valid_q;
+  logic                 aw_load;
+  logic [HOST_ID_W-1:0] aw_id_q;
+  logic [         27:2] aw_ecam_q;
+  logic [          2:0] aw_size_q;
+  dec_t                 aw_map;
+  dec_t                 aw_dec;
+  logic [  NUM_PORTS:0] aw_hit;
+  logic [  NUM_PORTS:0] aw_dest;
+  logic                 aw_conflict;
+  logic                 aw_room;
+  logic                 aw_accept;
+  logic [NUM_PORTS-1:0] aw_stall;
 
   assign s_axi_awready = rst_n && (!aw_valid_q || aw_accept);
+  assign aw_load       = s_axi_awready && s_axi_awvalid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -264,26 +283,38 @@ module snd_host_bridge
   end
 
   always_ff @(posedge clk) begin
-    if (s_axi_awready && s_axi_awvalid) begin
-      aw_id_q    <= s_axi_awid;
-      aw_addr_q  <= s_axi_awaddr;
-      aw_len_q   <= s_axi_awlen;
-      aw_size_q  <= s_axi_awsize;
-      aw_burst_q <= s_axi_awburst;
+    if (aw_load) begin
+      aw_id_q <= s_axi_awid;
     end
   end
 
+  // The write length only enters the ECAM shape check, so it stays open
   snd_host_decode u_aw_decode (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .port_cfg   (port_cfg),
       .ecam_enable(cfg.glb.ecam_enable),
       .ecam_base  (cfg.glb.ecam_base),
-      .usable     (usable),
-      .addr       (aw_addr_q),
-      .len        (aw_len_q),
-      .size       (aw_size_q),
-      .burst      (aw_burst_q),
-      .dec        (aw_dec)
+      .load       (aw_load),
+      .axi_addr   (s_axi_awaddr),
+      .axi_len    (s_axi_awlen),
+      .axi_size   (s_axi_awsize),
+      .axi_burst  (s_axi_awburst),
+      // verilator lint_off PINCONNECTEMPTY
+      .len_q      (),
+      // verilator lint_on PINCONNECTEMPTY
+      .size_q     (aw_size_q),
+      .ecam_q     (aw_ecam_q),
+      .dec        (aw_map)
   );
+
+  always_comb begin
+    aw_dec = aw_map;
+    if (!aw_map.local_ans && !usable[aw_map.port]) begin
+      aw_dec.local_ans  = 1'b1;
+      aw_dec.local_kind = port_cfg[aw_map.port].resp_ones ? RK_ONES : RK_SLVERR;
+    end
+  end
 
   always_comb begin
     aw_dest = '0;
@@ -438,7 +469,7 @@ module snd_host_bridge
         .alloc_id     (aw_id_q),
         .alloc_cfg    (aw_dec.is_cfg),
         .alloc_type1  (aw_dec.type1),
-        .alloc_ecam   (aw_addr_q[27:2]),
+        .alloc_ecam   (aw_ecam_q),
         .alloc_ready  (wq_alloc_ready[p]),
         .alloc_idx    (wq_alloc_idx[p]),
         .query_id     (aw_id_q),

@@ -1,51 +1,77 @@
 // =============================================================================
 // snd_host_decode.sv
-// Window and ECAM decode of one address request
+// Held address request and its window and ECAM decode
 // =============================================================================
 
 module snd_host_decode
   import snd_pkg::*;
   import snd_host_pkg::*;
 (
+    input logic clk,
+    input logic rst_n,
+
     input port_cfg_t [NUM_PORTS-1:0] port_cfg,
     input logic                      ecam_enable,
     input logic      [         11:0] ecam_base,
-    input logic      [NUM_PORTS-1:0] usable,
 
-    input logic [HOST_ADDR_W-1:0] addr,
-    input logic [  AXI_LEN_W-1:0] len,
-    input logic [            2:0] size,
-    input logic [            1:0] burst,
+    input logic                   load,
+    input logic [HOST_ADDR_W-1:0] axi_addr,
+    input logic [  AXI_LEN_W-1:0] axi_len,
+    input logic [            2:0] axi_size,
+    input logic [            1:0] axi_burst,
 
-    output dec_t dec
+    output logic [AXI_LEN_W-1:0] len_q,
+    output logic [          2:0] size_q,
+    output logic [         27:2] ecam_q,
+    output dec_t                 dec
 );
 
   localparam int HITS = NUM_PORTS * NUM_WINDOWS;
 
-  logic [     HITS-1:0] win_hit;
-  logic [NUM_PORTS-1:0] cfg_route;
-  logic                 ecam_hit;
-  logic                 ecam_shape_ok;
-  logic                 win_any;
-  logic                 win_port;
-  logic [         51:0] win_page;
-  logic [         51:0] page_moved [HITS];
-  logic                 cfg_any;
-  logic                 cfg_port;
-  logic                 cfg_type1;
-  logic [          7:0] bus;
-  logic [          4:0] device;
+  logic [HOST_ADDR_W-1:0] addr_q;
+  logic [            1:0] burst_q;
+  logic [       HITS-1:0] win_hit;
+  logic [  NUM_PORTS-1:0] cfg_route;
+  logic                   ecam_hit;
+  logic                   ecam_shape_ok;
+  logic                   win_any;
+  logic                   win_port;
+  logic [           51:0] win_page;
+  logic [           51:0] page_moved    [HITS];
+  logic                   cfg_any;
+  logic                   cfg_port;
+  logic                   cfg_type1;
+  logic [            7:0] bus;
+  logic [            4:0] device;
 
-  assign bus    = addr[27:20];
-  assign device = addr[19:15];
+  // Request register
+  // Cleared in reset so that the decode outputs are known before the first
+  // request arrives.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      addr_q  <= '0;
+      len_q   <= '0;
+      size_q  <= '0;
+      burst_q <= '0;
+    end else if (load) begin
+      addr_q  <= axi_addr;
+      len_q   <= axi_len;
+      size_q  <= axi_size;
+      burst_q <= axi_burst;
+    end
+  end
+
+  assign ecam_q = addr_q[27:2];
+  assign bus    = addr_q[27:20];
+  assign device = addr_q[19:15];
 
   // Memory windows
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         win_hit[p*NUM_WINDOWS+w] = port_cfg[p].win[w].enable &&
-                                   (addr[39:12] >= port_cfg[p].win[w].base) &&
-                                   (addr[39:12] <= port_cfg[p].win[w].limit);
+                                   (addr_q[39:12] >= port_cfg[p].win[w].base) &&
+                                   (addr_q[39:12] <= port_cfg[p].win[w].limit);
       end
     end
   end
@@ -54,7 +80,7 @@ module snd_host_decode
   // adder does not follow the compare and the priority select.
   always_comb begin
     for (int i = 0; i < HITS; i++) begin
-      page_moved[i] = 52'(addr[39:12]) + port_cfg[i/NUM_WINDOWS].win[i%NUM_WINDOWS].offset;
+      page_moved[i] = 52'(addr_q[39:12]) + port_cfg[i/NUM_WINDOWS].win[i%NUM_WINDOWS].offset;
     end
   end
 
@@ -72,8 +98,8 @@ module snd_host_decode
   end
 
   // ECAM routing by bus number
-  assign ecam_hit      = ecam_enable && (addr[39:28] == ecam_base);
-  assign ecam_shape_ok = (len == '0) && (size <= 3'd2);
+  assign ecam_hit      = ecam_enable && (addr_q[39:28] == ecam_base);
+  assign ecam_shape_ok = (len_q == '0) && (size_q <= 3'd2);
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -98,9 +124,9 @@ module snd_host_decode
   // Result in priority order
   always_comb begin
     dec            = '0;
-    dec.addr       = {24'd0, addr};
+    dec.addr       = {24'd0, addr_q};
     dec.local_kind = RK_DECERR;
-    if ((burst != AXI_BURST_INCR) || (size > 3'd3)) begin
+    if ((burst_q != AXI_BURST_INCR) || (size_q > 3'd3)) begin
       dec.local_ans  = 1'b1;
       dec.local_kind = RK_SLVERR;
     end else if (ecam_hit) begin
@@ -117,15 +143,9 @@ module snd_host_decode
       end
     end else if (win_any) begin
       dec.port = win_port;
-      dec.addr = {win_page, addr[11:0]};
+      dec.addr = {win_page, addr_q[11:0]};
     end else begin
       dec.local_ans = 1'b1;
-    end
-
-    // A port that is not up answers with its contained response
-    if (!dec.local_ans && !usable[dec.port]) begin
-      dec.local_ans  = 1'b1;
-      dec.local_kind = port_cfg[dec.port].resp_ones ? RK_ONES : RK_SLVERR;
     end
   end
 
