@@ -25,8 +25,8 @@ requirement.
 
 Units with interface ports run inside a wrapper under ``syn/pnr/`` that
 instantiates the interfaces and the unit and brings every interface signal
-out as a flat port. The host address decoder has no clock, so its ports are
-timed against a virtual clock of the same period.
+out as a flat port. The host address decoder holds the request fields in its
+own flops, so only its configuration ports reach its outputs without a flop.
 
 A unit passes when ``syn/pnr_check.py`` finds every report and section it
 reads, parses every line of them, and finds no unrouted net, no router DRC

@@ -9,20 +9,14 @@ set in_min      0.5
 set out_max     4.0
 set out_min     0.5
 
-# A layout unit without a clock port (the host address decoder) is timed
-# against a virtual clock of the same period, so its port delays still apply.
-if {[llength [get_ports -quiet clk]] > 0} {
-  create_clock -name clk -period $clk_period [get_ports clk]
-} else {
-  create_clock -name clk -period $clk_period
-}
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # Hold is checked on one edge, so period jitter does not enter it and only a
 # skew allowance is kept until clock tree synthesis gives the real skew.
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold  0.10 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports -quiet clk]]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
 # Inputs and outputs, separate minimum and maximum delays
 set_input_delay  -max $in_max  -clock clk $data_inputs
