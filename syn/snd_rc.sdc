@@ -24,5 +24,16 @@ set_input_delay  -min $in_min  -clock clk $data_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
+# Configuration inputs of a layout unit
+# Every configuration field and the timer tick come from a flop of the
+# register file with at most one gate after it, so these ports get the delay
+# of a register output and a wire across the die instead of the budget of a
+# logic port. The top level has no such ports.
+set cfg_max     1.5
+set cfg_inputs  [get_ports -quiet {port_cfg* ecam_enable ecam_base* cfg_port* cfg_glb* cfg_tick}]
+if {[llength $cfg_inputs] > 0} {
+  set_input_delay -max $cfg_max -clock clk $cfg_inputs
+}
+
 set_load 0.01 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
