@@ -12,7 +12,9 @@ one configuration (``syn/pnr/config.mk``, which includes the synthesis
 configuration) and the synthesis constraints (``syn/snd_rc.sdc``). These
 give an 80 MHz clock, separate minimum and maximum delays on every input and
 output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with
-a hold margin of 0.2 ns. A logic port gets 4.0 ns of maximum delay and
+a hold margin of 0.2 ns, or 0.4 ns in a unit with SRAM macros, because
+the routed hold slack at the macro data pins came out up to 0.34 ns below
+the estimate after global routing. A logic port gets 4.0 ns of maximum delay and
 0.5 ns of minimum delay. The configuration inputs of a unit (the mode and
 window fields and the timer tick) come from flops of the register file, so
 their maximum input delay is 1.5 ns, the delay of a register output and a
