@@ -12,7 +12,13 @@ one configuration (``syn/pnr/config.mk``, which includes the synthesis
 configuration) and the synthesis constraints (``syn/snd_rc.sdc``). These
 give an 80 MHz clock, separate minimum and maximum delays on every input and
 output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with
-a hold margin of 0.2 ns. The make variable ``UNIT`` selects one unit.
+a hold margin of 0.2 ns, or 0.4 ns in a unit with SRAM macros, because
+the routed hold slack at the macro data pins came out up to 0.34 ns below
+the estimate after global routing. A logic port gets 4.0 ns of maximum delay and
+0.5 ns of minimum delay. The configuration inputs of a unit (the mode and
+window fields and the timer tick) come from flops of the register file, so
+their maximum input delay is 1.5 ns, the delay of a register output and a
+wire across the die. The make variable ``UNIT`` selects one unit.
 Without it, every unit runs, smallest first, and ``syn/pnr_check.py`` checks
 the reports.
 
@@ -25,8 +31,8 @@ requirement.
 
 Units with interface ports run inside a wrapper under ``syn/pnr/`` that
 instantiates the interfaces and the unit and brings every interface signal
-out as a flat port. The host address decoder has no clock, so its ports are
-timed against a virtual clock of the same period.
+out as a flat port. The host address decoder holds the request fields in its
+own flops, so only its configuration ports reach its outputs without a flop.
 
 A unit passes when ``syn/pnr_check.py`` finds every report and section it
 reads, parses every line of them, and finds no unrouted net, no router DRC

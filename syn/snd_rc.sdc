@@ -9,26 +9,31 @@ set in_min      0.5
 set out_max     4.0
 set out_min     0.5
 
-# A layout unit without a clock port (the host address decoder) is timed
-# against a virtual clock of the same period, so its port delays still apply.
-if {[llength [get_ports -quiet clk]] > 0} {
-  create_clock -name clk -period $clk_period [get_ports clk]
-} else {
-  create_clock -name clk -period $clk_period
-}
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # Hold is checked on one edge, so period jitter does not enter it and only a
 # skew allowance is kept until clock tree synthesis gives the real skew.
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold  0.10 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports -quiet clk]]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
 # Inputs and outputs, separate minimum and maximum delays
 set_input_delay  -max $in_max  -clock clk $data_inputs
 set_input_delay  -min $in_min  -clock clk $data_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
+
+# Configuration inputs of a layout unit
+# Every configuration field and the timer tick come from a flop of the
+# register file with at most one gate after it, so these ports get the delay
+# of a register output and a wire across the die instead of the budget of a
+# logic port. The top level has no such ports.
+set cfg_max     1.5
+set cfg_inputs  [get_ports -quiet {port_cfg* ecam_enable ecam_base* cfg_port* cfg_glb* cfg_tick}]
+if {[llength $cfg_inputs] > 0} {
+  set_input_delay -max $cfg_max -clock clk $cfg_inputs
+}
 
 set_load 0.01 [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
