@@ -36,6 +36,8 @@ module snd_host_bridge_chk
     input logic [  NUM_PORTS:0] ar_dest,
     input logic [HOST_ID_W-1:0] ar_id,
     input logic [AXI_LEN_W-1:0] ar_len,
+    input logic [          2:0] ar_size,
+    input logic                 ar_cfg,
     input logic                 aw_accept,
     input logic [  NUM_PORTS:0] aw_dest,
     input logic [HOST_ID_W-1:0] aw_id,
@@ -125,6 +127,12 @@ module snd_host_bridge_chk
   assert property (@(posedge clk) disable iff (!rst_n) (wq_alloc_valid & ~wq_alloc_ready) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (cfgwr_push & ~cfgwr_room) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) lrd_alloc_valid |-> lrd_ready);
+
+  // Read-table requests as the decoder shapes them, which the read-table
+  // proof assumes
+  a_rd_alloc_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rd_alloc_valid != '0) |-> (ar_size <= 3'd3) && (!ar_cfg || ((ar_len == '0) && (ar_size <= 3'd2))));
   assert property (@(posedge clk) disable iff (!rst_n) lwr_alloc_valid |-> lwr_ready);
   assert property (@(posedge clk) disable iff (!rst_n) wcmd_valid |-> wcmd_ready);
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_room);
@@ -436,6 +444,8 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .ar_dest(ar_dest),
     .ar_id(ar_id_q),
     .ar_len(ar_len_q),
+    .ar_size(ar_size_q),
+    .ar_cfg(ar_dec.is_cfg),
     .aw_accept(aw_accept),
     .aw_dest(aw_dest),
     .aw_id(aw_id_q),
