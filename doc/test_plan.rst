@@ -186,6 +186,9 @@ label.
        ``snd_host_bridge_cov.c_long_burst_alone``, ``snd_host_bridge_cov.c_read_table_full``,
        ``snd_host_bridge_cov.c_ring_use_max``, ``snd_host_bridge_cov.c_crs_retry``,
        ``snd_host_bridge_cov.c_flush_answers``
+   * - Host NP requests, the NP register held behind a full NP queue
+     - ``test_np_register.early_completion_fills_np_queue``, ``config_requests``
+     - ``snd_host_bridge_cov.c_np_held``
    * - Host writes, write-order queue and W held for P queue space
      - ``host_write``, ``test_containment.w_held_raises_host_stall``,
        ``test_cov_depth.write_order_queue_full``
