@@ -26,14 +26,11 @@ set_output_delay -min $out_min -clock clk [all_outputs]
 
 # Configuration inputs of a layout unit
 # Every configuration field and the timer tick come from a flop of the
-# register file with at most one gate after it, so these ports get the delay
-# of a register output and a wire across the die instead of the budget of a
-# logic port. The top level has no such ports.
+# register file with at most one gate after it, so the ports that the layout
+# configuration names in PNR_CFG_PORTS get the delay of a register output and
+# a wire across the die instead of the budget of a logic port. The top level
+# names none.
 set cfg_max     1.5
-set cfg_inputs  [get_ports -quiet {port_cfg* ecam_enable ecam_base* cfg_port* cfg_glb* cfg_tick}]
-if {[llength $cfg_inputs] > 0} {
-  set_input_delay -max $cfg_max -clock clk $cfg_inputs
+if {[info exists ::env(PNR_CFG_PORTS)] && $::env(PNR_CFG_PORTS) ne ""} {
+  set_input_delay -max $cfg_max -clock clk [get_ports $::env(PNR_CFG_PORTS)]
 }
-
-set_load 0.01 [all_outputs]
-set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
