@@ -160,9 +160,16 @@ module snd_host_rd
   logic [     RPTR_W-1:0] ring_alloc_q;
   logic [     RPTR_W-1:0] ring_free_q;
 
+  // Copy of the entry at issue_q
+  logic [           63:0] issue_addr_q;
+  logic [BURST_OFF_W-1:0] issue_end_q;
+  logic [            3:0] issue_be_q;
+  logic                   issue_cfg_q;
+  logic                   issue_type1_q;
+
   assign ent       = issue_q[IDX_W-1:0];
   assign spl_has   = (issue_q != tail_q);
-  assign spl_cur   = spl_fresh_q ? {1'b0, rt_addr[ent][11:0]} : spl_cur_q;
+  assign spl_cur   = spl_fresh_q ? {1'b0, issue_addr_q[11:0]} : spl_cur_q;
 
   always_comb begin
     alloc_line             = '0;
@@ -184,28 +191,28 @@ module snd_host_rd
       default:  mask = BURST_OFF_W'(9'd511);
     endcase
     boundary      = (spl_cur | mask) + 1'b1;
-    spl_mend      = (rt_end[ent] < boundary) ? rt_end[ent] : boundary;
+    spl_mend      = (issue_end_q < boundary) ? issue_end_q : boundary;
     last_byte     = spl_mend - 1'b1;
     dw_count      = 10'(last_byte[12:2] - spl_cur[12:2] + 11'd1);
     first_be      = 4'hF << spl_cur[1:0];
     last_be       = 4'hF >> (2'd3 - last_byte[1:0]);
-    spl_done      = rt_cfg[ent] || (spl_mend == rt_end[ent]);
-    spl_nlines    = rt_cfg[ent] ? 6'd1 : 6'(last_byte[12:4] - spl_cur[12:4] + 9'd1);
+    spl_done      = issue_cfg_q || (spl_mend == issue_end_q);
+    spl_nlines    = issue_cfg_q ? 6'd1 : 6'(last_byte[12:4] - spl_cur[12:4] + 9'd1);
 
     spl_req       = '0;
     spl_req.entry = ent;
     spl_req.line  = alloc_line;
-    if (rt_cfg[ent]) begin
+    if (issue_cfg_q) begin
       spl_req.kind    = NP_CFGRD;
-      spl_req.type1   = rt_type1[ent];
-      spl_req.dw_addr = rt_addr[ent][63:2];
+      spl_req.type1   = issue_type1_q;
+      spl_req.dw_addr = issue_addr_q[63:2];
       spl_req.len     = 10'd1;
-      spl_req.fbe     = rt_be[ent];
+      spl_req.fbe     = issue_be_q;
       spl_req.bytes   = MRD_BYTES_W'(4);
-      spl_req.vid     = (rt_addr[ent][11:2] == 10'd0) && (rt_be[ent][1:0] == 2'b11);
+      spl_req.vid     = (issue_addr_q[11:2] == 10'd0) && (issue_be_q[1:0] == 2'b11);
     end else begin
       spl_req.kind    = NP_MRD;
-      spl_req.dw_addr = {rt_addr[ent][63:12], spl_cur[11:2]};
+      spl_req.dw_addr = {issue_addr_q[63:12], spl_cur[11:2]};
       spl_req.len     = dw_count;
       spl_req.fbe     = (dw_count == 10'd1) ? (first_be & last_be) : first_be;
       spl_req.lbe     = (dw_count == 10'd1) ? 4'd0 : last_be;
@@ -396,8 +403,38 @@ module snd_host_rd
   logic             issue_adv;
   logic [PTR_W-1:0] issue_next;
 
+  logic [IDX_W-1:0] ent_next;
+  logic             issue_fill;
+
   assign issue_adv  = spl_skip || (spl_grant && spl_done);
   assign issue_next = issue_q + PTR_W'(issue_adv);
+  assign ent_next   = ent + 1'b1;
+
+  // An allocation into the entry that is at issue_q next cycle is copied from
+  // the inputs, because the table takes the same write only at that edge.
+  assign issue_fill = alloc_fire && (tail_q == issue_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_addr_q  <= '0;
+      issue_end_q   <= '0;
+      issue_be_q    <= '0;
+      issue_cfg_q   <= 1'b0;
+      issue_type1_q <= 1'b0;
+    end else if (issue_fill) begin
+      issue_addr_q  <= alloc_addr;
+      issue_end_q   <= alloc_end;
+      issue_be_q    <= alloc_be;
+      issue_cfg_q   <= alloc_cfg;
+      issue_type1_q <= alloc_type1;
+    end else if (issue_adv) begin
+      issue_addr_q  <= rt_addr[ent_next];
+      issue_end_q   <= rt_end[ent_next];
+      issue_be_q    <= rt_be[ent_next];
+      issue_cfg_q   <= rt_cfg[ent_next];
+      issue_type1_q <= rt_type1[ent_next];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
