@@ -282,6 +282,11 @@ module snd_host_rd_fv
       if (unissued == '0) begin
         assert (u_rd.spl_fresh_q);
       end else begin
+        assert (u_rd.issue_addr_q == u_rd.rt_addr[issue_idx]);
+        assert (u_rd.issue_end_q == u_rd.rt_end[issue_idx]);
+        assert (u_rd.issue_be_q == u_rd.rt_be[issue_idx]);
+        assert (u_rd.issue_cfg_q == u_rd.rt_cfg[issue_idx]);
+        assert (u_rd.issue_type1_q == u_rd.rt_type1[issue_idx]);
         if (u_rd.spl_fresh_q) begin
           assert (u_rd.rt_lines[issue_idx] == '0);
         end else begin
