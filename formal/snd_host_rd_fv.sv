@@ -299,6 +299,16 @@ module snd_host_rd_fv
       end
       if (count == '0) begin
         assert (u_rd.r_fresh_q);
+      end else begin
+        assert (u_rd.head_id_q == u_rd.rt_id[head_idx]);
+        assert (u_rd.head_addr_q == u_rd.rt_addr[head_idx]);
+        assert (u_rd.head_len_q == u_rd.rt_len[head_idx]);
+        assert (u_rd.head_size_q == u_rd.rt_size[head_idx]);
+        assert (u_rd.head_be_q == u_rd.rt_be[head_idx]);
+        assert (u_rd.head_first_line_q == u_rd.rt_first_line[head_idx]);
+        assert (u_rd.head_lines_q == u_rd.rt_lines[head_idx]);
+        assert (u_rd.head_cfg_q == u_rd.rt_cfg[head_idx]);
+        assert (u_rd.head_type1_q == u_rd.rt_type1[head_idx]);
       end
       if ((count != '0) && (unissued == count) && !u_rd.rt_cont[head_idx]) begin
         if (u_rd.r_fresh_q) begin

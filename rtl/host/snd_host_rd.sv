@@ -251,6 +251,17 @@ module snd_host_rd
   logic [      LINES-1:0] line_valid_q;
   cst_e                   line_st       [LINES];
 
+  // Copy of the entry at head_q
+  logic [  HOST_ID_W-1:0] head_id_q;
+  logic [           63:0] head_addr_q;
+  logic [  AXI_LEN_W-1:0] head_len_q;
+  logic [            2:0] head_size_q;
+  logic [            3:0] head_be_q;
+  logic [RING_LINE_W-1:0] head_first_line_q;
+  logic [            7:0] head_lines_q;
+  logic                   head_cfg_q;
+  logic                   head_type1_q;
+
   function automatic cst_e rel_cst(input rel_status_e status);
     case (status)
       REL_OK:      return ST_OK;
@@ -265,10 +276,10 @@ module snd_host_rd
 
   assign h          = head_q[IDX_W-1:0];
   assign r_has      = (head_q != tail_q);
-  assign r_addr     = r_fresh_q ? rt_addr[h][11:0] : r_addr_q;
+  assign r_addr     = r_fresh_q ? head_addr_q[11:0] : r_addr_q;
   assign r_off      = r_fresh_q ? 8'd0 : r_off_q;
-  assign r_line     = rt_first_line[h] + (rt_cfg[h] ? 8'd0 : r_off);
-  assign r_alloc_ok = (r_off < rt_lines[h]);
+  assign r_line     = head_first_line_q + (head_cfg_q ? 8'd0 : r_off);
+  assign r_alloc_ok = (r_off < head_lines_q);
   assign r_cont     = cut || rt_cont[h];
 
   // Release bypass, so a line released this cycle can be read at once
@@ -279,17 +290,17 @@ module snd_host_rd
 
   always_comb begin
     beat             = '0;
-    beat.id          = rt_id[h];
-    beat.last        = (r_beat_q == rt_len[h]);
-    beat.short_burst = (rt_len[h] <= AXI_LEN_W'(1'b1));
+    beat.id          = head_id_q;
+    beat.last        = (r_beat_q == head_len_q);
+    beat.short_burst = (head_len_q <= AXI_LEN_W'(1'b1));
     beat.half        = r_addr[3];
-    beat.cfg         = rt_cfg[h];
+    beat.cfg         = head_cfg_q;
     if (r_cont) begin
       beat.kind = resp_ones ? RK_ONES : RK_SLVERR;
     end else begin
       case (r_st)
         ST_OK:   beat.kind = RK_DATA;
-        ST_UR:   beat.kind = rt_cfg[h] ? RK_ONES : RK_SLVERR;
+        ST_UR:   beat.kind = head_cfg_q ? RK_ONES : RK_SLVERR;
         ST_ERR:  beat.kind = RK_SLVERR;
         ST_CRS:  beat.kind = RK_SLVERR;
         default: beat.kind = RK_SLVERR;
@@ -302,10 +313,10 @@ module snd_host_rd
   always_comb begin
     logic [BURST_OFF_W-1:0] step;
     logic [BURST_OFF_W-1:0] aligned;
-    step          = BURST_OFF_W'(1'b1) << rt_size[h];
+    step          = BURST_OFF_W'(1'b1) << head_size_q;
     aligned       = {1'b0, r_addr} & ~(step - 1'b1);
     r_next        = aligned + step;
-    r_line_change = !rt_cfg[h] && (r_next[12:4] != {1'b0, r_addr[11:4]});
+    r_line_change = !head_cfg_q && (r_next[12:4] != {1'b0, r_addr[11:4]});
   end
 
   // A line is freed when its last beat leaves, only if it was ever allocated
@@ -323,7 +334,7 @@ module snd_host_rd
   logic                   crs_wait_q;
   logic                   crs_due_q;
 
-  assign crs_seen  = r_has && !r_cont && rt_cfg[h] && r_alloc_ok &&
+  assign crs_seen  = r_has && !r_cont && head_cfg_q && r_alloc_ok &&
                      line_valid_q[r_index] && (line_st[r_index] == ST_CRS);
   assign crs_again = (crs_count_q < crs_retry);
   assign rty_valid = crs_due_q && !cut;
@@ -331,14 +342,14 @@ module snd_host_rd
   always_comb begin
     rty_req         = '0;
     rty_req.kind    = NP_CFGRD;
-    rty_req.type1   = rt_type1[h];
-    rty_req.dw_addr = rt_addr[h][63:2];
+    rty_req.type1   = head_type1_q;
+    rty_req.dw_addr = head_addr_q[63:2];
     rty_req.len     = 10'd1;
-    rty_req.fbe     = rt_be[h];
+    rty_req.fbe     = head_be_q;
     rty_req.entry   = h;
-    rty_req.line    = rt_first_line[h];
+    rty_req.line    = head_first_line_q;
     rty_req.bytes   = MRD_BYTES_W'(4);
-    rty_req.vid     = (rt_addr[h][11:2] == 10'd0) && (rt_be[h][1:0] == 2'b11);
+    rty_req.vid     = (head_addr_q[11:2] == 10'd0) && (head_be_q[1:0] == 2'b11);
   end
 
   always_ff @(posedge clk) begin
@@ -410,10 +421,24 @@ module snd_host_rd
   assign issue_next = issue_q + PTR_W'(issue_adv);
   assign ent_next   = ent + 1'b1;
 
-  // An allocation into the entry that is at issue_q next cycle is copied from
-  // the inputs, because the table takes the same write only at that edge.
-  assign issue_fill = alloc_fire && (tail_q == issue_next);
+  logic [PTR_W-1:0] head_next;
+  logic [IDX_W-1:0] h_next;
+  logic             head_fill;
+  logic             head_split;
+  logic [      7:0] spl_lines_next;
 
+  assign head_next      = head_q + PTR_W'(r_retire);
+  assign h_next         = head_next[IDX_W-1:0];
+  assign spl_lines_next = rt_lines[ent] + 8'(spl_nlines);
+
+  // An allocation or a grant into the entry that is at issue_q or head_q next
+  // cycle is copied from the inputs, because the table takes the same write
+  // only at that edge.
+  assign issue_fill = alloc_fire && (tail_q == issue_next);
+  assign head_fill  = alloc_fire && (tail_q == head_next);
+  assign head_split = spl_grant && (issue_q == head_next);
+
+  // Issue entry copy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_addr_q  <= '0;
@@ -433,6 +458,50 @@ module snd_host_rd
       issue_be_q    <= rt_be[ent_next];
       issue_cfg_q   <= rt_cfg[ent_next];
       issue_type1_q <= rt_type1[ent_next];
+    end
+  end
+
+  // Head entry copy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_id_q         <= '0;
+      head_addr_q       <= '0;
+      head_len_q        <= '0;
+      head_size_q       <= '0;
+      head_be_q         <= '0;
+      head_first_line_q <= '0;
+      head_lines_q      <= '0;
+      head_cfg_q        <= 1'b0;
+      head_type1_q      <= 1'b0;
+    end else begin
+      if (head_fill) begin
+        head_id_q         <= alloc_id;
+        head_addr_q       <= alloc_addr;
+        head_len_q        <= alloc_len;
+        head_size_q       <= alloc_size;
+        head_be_q         <= alloc_be;
+        head_first_line_q <= rt_first_line[h_next];
+        head_lines_q      <= '0;
+        head_cfg_q        <= alloc_cfg;
+        head_type1_q      <= alloc_type1;
+      end else if (r_retire) begin
+        head_id_q         <= rt_id[h_next];
+        head_addr_q       <= rt_addr[h_next];
+        head_len_q        <= rt_len[h_next];
+        head_size_q       <= rt_size[h_next];
+        head_be_q         <= rt_be[h_next];
+        head_first_line_q <= rt_first_line[h_next];
+        head_lines_q      <= rt_lines[h_next];
+        head_cfg_q        <= rt_cfg[h_next];
+        head_type1_q      <= rt_type1[h_next];
+      end
+
+      if (head_split) begin
+        head_lines_q <= spl_lines_next;
+        if (spl_fresh_q) begin
+          head_first_line_q <= alloc_line;
+        end
+      end
     end
   end
 
@@ -478,7 +547,7 @@ module snd_host_rd
       // Splitter progress
       if (spl_grant) begin
         ring_alloc_q  <= ring_alloc_q + RPTR_W'(spl_nlines);
-        rt_lines[ent] <= rt_lines[ent] + 8'(spl_nlines);
+        rt_lines[ent] <= spl_lines_next;
         if (spl_fresh_q) begin
           rt_first_line[ent] <= alloc_line;
         end
