@@ -282,13 +282,14 @@ module snd_host_rd_fv
       if (unissued == '0) begin
         assert (u_rd.spl_fresh_q);
       end else begin
-        assert (u_rd.issue_addr_q == u_rd.rt_addr[issue_idx]);
+        assert (u_rd.issue_addr_q == u_rd.rt_addr[issue_idx][63:2]);
         assert (u_rd.issue_end_q == u_rd.rt_end[issue_idx]);
         assert (u_rd.issue_be_q == u_rd.rt_be[issue_idx]);
         assert (u_rd.issue_cfg_q == u_rd.rt_cfg[issue_idx]);
         assert (u_rd.issue_type1_q == u_rd.rt_type1[issue_idx]);
         if (u_rd.spl_fresh_q) begin
           assert (u_rd.rt_lines[issue_idx] == '0);
+          assert (u_rd.spl_cur_q == 13'(u_rd.rt_addr[issue_idx][11:0]));
         end else begin
           assert (!u_rd.rt_cfg[issue_idx]);
           assert (u_rd.spl_cur_q[3:0] == 4'd0);
@@ -297,9 +298,15 @@ module snd_host_rd_fv
           assert (u_rd.rt_lines[issue_idx] == 8'(u_rd.spl_cur_q[12:4] - 9'(u_rd.rt_addr[issue_idx][11:4])));
         end
       end
+      if (u_rd.r_fresh_q) begin
+        assert (u_rd.r_off_q == '0);
+      end
       if (count == '0) begin
         assert (u_rd.r_fresh_q);
       end else begin
+        if (u_rd.rt_cfg[head_idx]) begin
+          assert (u_rd.r_off_q == '0);
+        end
         assert (u_rd.head_id_q == u_rd.rt_id[head_idx]);
         assert (u_rd.head_addr_q == u_rd.rt_addr[head_idx]);
         assert (u_rd.head_len_q == u_rd.rt_len[head_idx]);

@@ -149,7 +149,6 @@ module snd_host_rd
   logic                   spl_skip;
   logic                   spl_fresh_q;
   logic [BURST_OFF_W-1:0] spl_cur_q;
-  logic [BURST_OFF_W-1:0] spl_cur;
   logic [BURST_OFF_W-1:0] spl_mend;
   logic [            5:0] spl_nlines;
   logic                   spl_done;
@@ -160,8 +159,8 @@ module snd_host_rd
   logic [     RPTR_W-1:0] ring_alloc_q;
   logic [     RPTR_W-1:0] ring_free_q;
 
-  // Copy of the entry at issue_q
-  logic [           63:0] issue_addr_q;
+  // Copy of the entry at issue_q, and the splitter position inside it
+  logic [           63:2] issue_addr_q;
   logic [BURST_OFF_W-1:0] issue_end_q;
   logic [            3:0] issue_be_q;
   logic                   issue_cfg_q;
@@ -169,7 +168,6 @@ module snd_host_rd
 
   assign ent       = issue_q[IDX_W-1:0];
   assign spl_has   = (issue_q != tail_q);
-  assign spl_cur   = spl_fresh_q ? {1'b0, issue_addr_q[11:0]} : spl_cur_q;
 
   always_comb begin
     alloc_line             = '0;
@@ -190,14 +188,14 @@ module snd_host_rd
       MRRS_512: mask = BURST_OFF_W'(9'd511);
       default:  mask = BURST_OFF_W'(9'd511);
     endcase
-    boundary      = (spl_cur | mask) + 1'b1;
+    boundary      = (spl_cur_q | mask) + 1'b1;
     spl_mend      = (issue_end_q < boundary) ? issue_end_q : boundary;
     last_byte     = spl_mend - 1'b1;
-    dw_count      = 10'(last_byte[12:2] - spl_cur[12:2] + 11'd1);
-    first_be      = 4'hF << spl_cur[1:0];
+    dw_count      = 10'(last_byte[12:2] - spl_cur_q[12:2] + 11'd1);
+    first_be      = 4'hF << spl_cur_q[1:0];
     last_be       = 4'hF >> (2'd3 - last_byte[1:0]);
     spl_done      = issue_cfg_q || (spl_mend == issue_end_q);
-    spl_nlines    = issue_cfg_q ? 6'd1 : 6'(last_byte[12:4] - spl_cur[12:4] + 9'd1);
+    spl_nlines    = issue_cfg_q ? 6'd1 : 6'(last_byte[12:4] - spl_cur_q[12:4] + 9'd1);
 
     spl_req       = '0;
     spl_req.entry = ent;
@@ -205,19 +203,19 @@ module snd_host_rd
     if (issue_cfg_q) begin
       spl_req.kind    = NP_CFGRD;
       spl_req.type1   = issue_type1_q;
-      spl_req.dw_addr = issue_addr_q[63:2];
+      spl_req.dw_addr = issue_addr_q;
       spl_req.len     = 10'd1;
       spl_req.fbe     = issue_be_q;
       spl_req.bytes   = MRD_BYTES_W'(4);
       spl_req.vid     = (issue_addr_q[11:2] == 10'd0) && (issue_be_q[1:0] == 2'b11);
     end else begin
       spl_req.kind    = NP_MRD;
-      spl_req.dw_addr = {issue_addr_q[63:12], spl_cur[11:2]};
+      spl_req.dw_addr = {issue_addr_q[63:12], spl_cur_q[11:2]};
       spl_req.len     = dw_count;
       spl_req.fbe     = (dw_count == 10'd1) ? (first_be & last_be) : first_be;
       spl_req.lbe     = (dw_count == 10'd1) ? 4'd0 : last_be;
-      spl_req.bytes   = MRD_BYTES_W'(spl_mend - spl_cur);
-      spl_req.lower   = spl_cur[6:0];
+      spl_req.bytes   = MRD_BYTES_W'(spl_mend - spl_cur_q);
+      spl_req.lower   = spl_cur_q[6:0];
     end
   end
 
@@ -235,7 +233,6 @@ module snd_host_rd
   logic [            7:0] r_off_q;
   logic [  AXI_LEN_W-1:0] r_beat_q;
   logic [           11:0] r_addr;
-  logic [            7:0] r_off;
   logic [RING_LINE_W-1:0] r_line;
   logic [     LINE_W-1:0] r_index;
   logic                   r_alloc_ok;
@@ -277,10 +274,12 @@ module snd_host_rd
   assign h          = head_q[IDX_W-1:0];
   assign r_has      = (head_q != tail_q);
   assign r_addr     = r_fresh_q ? head_addr_q[11:0] : r_addr_q;
-  assign r_off      = r_fresh_q ? 8'd0 : r_off_q;
-  assign r_line     = head_first_line_q + (head_cfg_q ? 8'd0 : r_off);
-  assign r_alloc_ok = (r_off < head_lines_q);
+  assign r_alloc_ok = (r_off_q < head_lines_q);
   assign r_cont     = cut || rt_cont[h];
+
+  // The line offset stays zero before the first beat and for a configuration
+  // read, so it is added with no select in front of the ring lookup.
+  assign r_line     = head_first_line_q + r_off_q;
 
   // Release bypass, so a line released this cycle can be read at once
   assign r_index    = r_line[LINE_W-1:0];
@@ -446,18 +445,23 @@ module snd_host_rd
       issue_be_q    <= '0;
       issue_cfg_q   <= 1'b0;
       issue_type1_q <= 1'b0;
+      spl_cur_q     <= '0;
     end else if (issue_fill) begin
-      issue_addr_q  <= alloc_addr;
+      issue_addr_q  <= alloc_addr[63:2];
       issue_end_q   <= alloc_end;
       issue_be_q    <= alloc_be;
       issue_cfg_q   <= alloc_cfg;
       issue_type1_q <= alloc_type1;
+      spl_cur_q     <= {1'b0, alloc_addr[11:0]};
     end else if (issue_adv) begin
-      issue_addr_q  <= rt_addr[ent_next];
+      issue_addr_q  <= rt_addr[ent_next][63:2];
       issue_end_q   <= rt_end[ent_next];
       issue_be_q    <= rt_be[ent_next];
       issue_cfg_q   <= rt_cfg[ent_next];
       issue_type1_q <= rt_type1[ent_next];
+      spl_cur_q     <= {1'b0, rt_addr[ent_next][11:0]};
+    end else if (spl_grant) begin
+      spl_cur_q <= spl_mend;
     end
   end
 
@@ -511,7 +515,6 @@ module snd_host_rd
       issue_q      <= '0;
       head_q       <= '0;
       spl_fresh_q  <= 1'b1;
-      spl_cur_q    <= '0;
       ring_alloc_q <= '0;
       ring_free_q  <= '0;
       r_fresh_q    <= 1'b1;
@@ -551,7 +554,6 @@ module snd_host_rd
         if (spl_fresh_q) begin
           rt_first_line[ent] <= alloc_line;
         end
-        spl_cur_q <= spl_mend;
       end
       if (issue_adv) begin
         spl_fresh_q <= 1'b1;
@@ -564,7 +566,7 @@ module snd_host_rd
       if (beat_take) begin
         r_fresh_q <= 1'b0;
         r_addr_q  <= r_next[11:0];
-        r_off_q   <= r_off + 8'(r_line_change);
+        r_off_q   <= r_off_q + 8'(r_line_change);
         r_beat_q  <= r_beat_q + 1'b1;
       end
       if (r_retire) begin
