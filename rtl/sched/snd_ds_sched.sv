@@ -329,6 +329,32 @@ module snd_ds_sched
   // ===========================================================================
   logic [SRCS-1:0] req;
   logic [SRCS-1:0] grant;
+  logic [SRCS-1:0] taken;
+  logic [SRCS-1:0] last_q;
+  logic [SRCS-1:0] last_next;
+  logic [SRCS-1:0] next_grant;
+  logic            port_ok;
+  logic            cpl_go_q;
+  logic            cpl_go;
+
+  // Round robin, requests above the last winner first
+  function automatic logic [SRCS-1:0] rr_pick(input logic [SRCS-1:0] request,
+                                              input logic [SRCS-1:0] last);
+    logic [  SRCS-1:0] above;
+    logic [2*SRCS-1:0] doubled;
+    logic [2*SRCS-1:0] first;
+    above = '0;
+    for (int i = 0; i < SRCS; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (last[j]) begin
+          above[i] = 1'b1;
+        end
+      end
+    end
+    doubled = {request, request & above};
+    first   = doubled & ~(doubled - 1'b1);
+    return first[SRCS-1:0] | first[2*SRCS-1:SRCS];
+  endfunction
 
   assign req[SRC_P]   = p_head_valid && ph_ok && pd_ok;
   assign req[SRC_NP]  = np_head_valid && np_head_eligible && nph_ok && npd_ok;
@@ -337,22 +363,36 @@ module snd_ds_sched
   // A new TLP starts once the last one has loaded its eop beat, and not in
   // the cycle the consumed counters restart
   assign link_ok      = link_up_q && ctl.link_up;
+  assign port_ok      = ctl.active && !ctl.flush && link_ok;
   assign out_load     = !out_valid_q || tx.ready;
-  assign grant_ok     = (cur_q == CUR_NONE) && out_load && ctl.active && !ctl.flush && link_ok;
+  assign grant_ok     = (cur_q == CUR_NONE) && out_load && port_ok;
 
-  snd_rr_arb #(
-      .N(SRCS)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req),
-      .advance(grant_ok),
-      .grant  (grant)
-  );
+  // A completion goes only on a grant decided in the cycle before, so
+  // cpl.ready never waits on the credit checks or the posted queue head.
+  // The decision holds while the head waits, because its credits and its
+  // place behind posted TLPs only improve. Relaxed ordering is looked at
+  // again, since RO_EN may have been cleared meanwhile.
+  assign cpl_go       = cpl_go_q && cpl_head && (cpl_met_q || cpl_relaxed);
+  assign grant        = cpl_go ? SRCS'(1 << SRC_CPL) : rr_pick(req & ~SRCS'(1 << SRC_CPL), last_q);
 
-  assign p_take   = grant_ok && grant[SRC_P];
-  assign np_take  = grant_ok && grant[SRC_NP];
-  assign cpl_take = grant_ok && grant[SRC_CPL];
+  assign p_take       = grant_ok && grant[SRC_P];
+  assign np_take      = grant_ok && grant[SRC_NP];
+  assign cpl_take     = grant_ok && grant[SRC_CPL];
+  assign taken        = {cpl_take, np_take, p_take};
+
+  // Next slot, with the source taken now last in turn and left out
+  assign last_next    = (taken != '0) ? taken : last_q;
+  assign next_grant   = rr_pick(req & ~taken, last_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q   <= SRCS'(1 << SRC_CPL);
+      cpl_go_q <= 1'b0;
+    end else begin
+      last_q   <= last_next;
+      cpl_go_q <= port_ok && !cpl_take && (cpl_go || next_grant[SRC_CPL]);
+    end
+  end
 
   // ===========================================================================
   // TX output register
