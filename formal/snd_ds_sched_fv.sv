@@ -672,6 +672,12 @@ module snd_ds_sched_fv
         assert (u_sched.out_np_q ? is_request(out_hdr) : (is_posted(out_hdr) || is_cpl(out_hdr)));
       end
 
+      // Completion granted a cycle ahead, held unchanged since
+      if (u_sched.cpl_go_q) begin
+        assert (cpl_hold && cpl_sop_q && u_sched.cpl_seen_q);
+        assert (active_q && link_up_q && (u_sched.cur_q != CUR_CPL));
+      end
+
       // Queue classes
       if (p_open && !p_bad) begin
         assert (is_posted(u_sched.u_pq.asm_hdr));
@@ -818,6 +824,11 @@ module snd_ds_sched_fv
       end
 `endif
 `ifdef SND_FV_CREDIT
+      // A completion granted a cycle ahead still has its credits
+      if (u_sched.cpl_go_q) begin
+        assert (u_sched.cplh_ok && u_sched.cpld_ok);
+      end
+
       // Consumed counts, with the TLP whose first beat waits on TX counted
       // by the scheduler only, and that TLP within the last limits
       if (link_up_q) begin

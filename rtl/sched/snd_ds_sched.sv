@@ -123,13 +123,22 @@ module snd_ds_sched
   );
 
   // Enqueue and grant counts, discarded TLPs count as granted
+  logic [SEQ_W-1:0] p_enq_next;
+  logic [SEQ_W-1:0] p_granted_next;
+  logic             p_clear_q;
+
+  assign p_enq_next     = p_enq + SEQ_W'(p_commit);
+  assign p_granted_next = p_granted + SEQ_W'(p_take || p_discard);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p_enq     <= '0;
       p_granted <= '0;
+      p_clear_q <= 1'b1;
     end else begin
-      p_enq     <= p_enq + SEQ_W'(p_commit);
-      p_granted <= p_granted + SEQ_W'(p_take || p_discard);
+      p_enq     <= p_enq_next;
+      p_granted <= p_granted_next;
+      p_clear_q <= (p_enq_next == p_granted_next);
     end
   end
 
@@ -306,8 +315,6 @@ module snd_ds_sched
       pd_used   <= '0;
       nph_used  <= '0;
       npd_used  <= '0;
-      cplh_used <= '0;
-      cpld_used <= '0;
     end else begin
       if (p_take) begin
         ph_used <= ph_used + 1'b1;
@@ -317,12 +324,60 @@ module snd_ds_sched
         nph_used <= nph_used + 1'b1;
         npd_used <= npd_used + np_need;
       end
-      if (cpl_take) begin
-        cplh_used <= cplh_used + 1'b1;
-        cpld_used <= cpld_used + cpl_need;
-      end
     end
   end
+
+  // Completion credits for the largest completion, checked a cycle ahead
+  localparam logic [FC_DATA_W-1:0] CPL_MAX_NEED = FC_DATA_W'(256);
+
+  logic [ FC_HDR_W-1:0] cplh_used_next;
+  logic [FC_DATA_W-1:0] cpld_used_next;
+  logic                 cplh_room;
+  logic                 cpld_room;
+  logic                 cplh_room_q;
+  logic                 cpld_room_q;
+  logic                 cpl_room;
+
+  assign cplh_used_next = link_rise ? '0 : cplh_used + FC_HDR_W'(cpl_take);
+  assign cpld_used_next = link_rise ? '0 : cpld_used + (cpl_take ? cpl_need : '0);
+
+  snd_fc_check #(
+      .W(FC_HDR_W)
+  ) u_cplh_room (
+      .infinite(1'b0),
+      .limit   (fc_cplh_limit),
+      .consumed(cplh_used_next),
+      .needed  (FC_HDR_W'(1)),
+      .ok      (cplh_room)
+  );
+
+  snd_fc_check #(
+      .W(FC_DATA_W)
+  ) u_cpld_room (
+      .infinite(1'b0),
+      .limit   (fc_cpld_limit),
+      .consumed(cpld_used_next),
+      .needed  (CPL_MAX_NEED),
+      .ok      (cpld_room)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cplh_used   <= '0;
+      cpld_used   <= '0;
+      cplh_room_q <= 1'b0;
+      cpld_room_q <= 1'b0;
+    end else begin
+      cplh_used   <= cplh_used_next;
+      cpld_used   <= cpld_used_next;
+      cplh_room_q <= link_ok && cplh_room;
+      cpld_room_q <= link_ok && cpld_room;
+    end
+  end
+
+  // Infinite flags are taken live, so a flag that has dropped since the last
+  // cycle never opens the fast path
+  assign cpl_room = (fc_inf[FC_CPLH] || cplh_room_q) && (fc_inf[FC_CPLD] || cpld_room_q);
 
   // ===========================================================================
   // Arbitration
@@ -335,6 +390,8 @@ module snd_ds_sched
   logic [SRCS-1:0] next_grant;
   logic            port_ok;
   logic            cpl_go_q;
+  logic            cpl_turn_q;
+  logic            cpl_fast;
   logic            cpl_go;
 
   // Round robin, requests above the last winner first
@@ -367,12 +424,15 @@ module snd_ds_sched
   assign out_load     = !out_valid_q || tx.ready;
   assign grant_ok     = (cur_q == CUR_NONE) && out_load && port_ok;
 
-  // A completion goes only on a grant decided in the cycle before, so
+  // A completion goes only on flags registered in the cycle before, so
   // cpl.ready never waits on the credit checks or the posted queue head.
-  // The decision holds while the head waits, because its credits and its
-  // place behind posted TLPs only improve. Relaxed ordering is looked at
-  // again, since RO_EN may have been cleared meanwhile.
-  assign cpl_go       = cpl_go_q && cpl_head && (cpl_met_q || cpl_relaxed);
+  // A completion granted a cycle ahead keeps its grant while it waits,
+  // because its credits and its place behind posted TLPs only improve. A new
+  // head may go at once when it has the turn, no posted TLP is pending and
+  // the credits cover the largest completion. Relaxed ordering is looked at
+  // live, since RO_EN may have been cleared meanwhile.
+  assign cpl_fast     = cpl_turn_q && cpl_room && (cpl_met_q || cpl_relaxed || (!cpl_seen_q && p_clear_q));
+  assign cpl_go       = cpl_head && ((cpl_go_q && (cpl_met_q || cpl_relaxed)) || cpl_fast);
   assign grant        = cpl_go ? SRCS'(1 << SRC_CPL) : rr_pick(req & ~SRCS'(1 << SRC_CPL), last_q);
 
   assign p_take       = grant_ok && grant[SRC_P];
@@ -386,11 +446,13 @@ module snd_ds_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_q   <= SRCS'(1 << SRC_CPL);
-      cpl_go_q <= 1'b0;
+      last_q     <= SRCS'(1 << SRC_CPL);
+      cpl_go_q   <= 1'b0;
+      cpl_turn_q <= 1'b0;
     end else begin
-      last_q   <= last_next;
-      cpl_go_q <= port_ok && !cpl_take && (cpl_go || next_grant[SRC_CPL]);
+      last_q     <= last_next;
+      cpl_go_q   <= port_ok && !cpl_take && (cpl_go || next_grant[SRC_CPL]);
+      cpl_turn_q <= rr_pick((req & ~taken) | SRCS'(1 << SRC_CPL), last_next) == SRCS'(1 << SRC_CPL);
     end
   end
 
