@@ -411,6 +411,13 @@ because every request and completion sent downstream carries the root port's
 own ID. Non-posted requests keep their order, and completions keep theirs.
 Among the eligible heads that have credits, the port picks round robin.
 
+The completion stream is granted from state registered in the cycle before,
+so its ``ready`` never depends on the credit checks or the posted queue. A
+completion whose turn has come is taken in its first cycle when no posted TLP
+is queued ahead of it and the completion credits cover a 4 KB completion.
+Otherwise the grant comes one cycle after the completion becomes eligible
+with credits. That cycle starts no TLP only when no other head can go.
+
 A queue head that is not sent for one completion timeout period raises a
 transmit stall error, which is fatal.
 

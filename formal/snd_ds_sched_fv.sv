@@ -672,6 +672,12 @@ module snd_ds_sched_fv
         assert (u_sched.out_np_q ? is_request(out_hdr) : (is_posted(out_hdr) || is_cpl(out_hdr)));
       end
 
+      // Registered flags of the completion fast path
+      assert (u_sched.p_clear_q == (u_sched.p_enq == u_sched.p_granted));
+      if (u_sched.cplh_room_q || u_sched.cpld_room_q) begin
+        assert (link_up_q);
+      end
+
       // Completion granted a cycle ahead, held unchanged since
       if (u_sched.cpl_go_q) begin
         assert (cpl_hold && cpl_sop_q && u_sched.cpl_seen_q);
@@ -824,9 +830,17 @@ module snd_ds_sched_fv
       end
 `endif
 `ifdef SND_FV_CREDIT
-      // A completion granted a cycle ahead still has its credits
+      // A completion granted a cycle ahead still has its credits, and the
+      // registered room covers the largest completion while the link stays up
       if (u_sched.cpl_go_q) begin
         assert (u_sched.cplh_ok && u_sched.cpld_ok);
+      end
+      if (u_sched.cplh_room_q && link_up) begin
+        assert (FC_HDR_W'(fc_cplh_limit - u_sched.cplh_used - 1'b1) <= FC_HDR_W'(1 << (FC_HDR_W - 1)));
+      end
+      if (u_sched.cpld_room_q && link_up) begin
+        assert (FC_DATA_W'(fc_cpld_limit - u_sched.cpld_used - FC_DATA_W'(256)) <=
+                FC_DATA_W'(1 << (FC_DATA_W - 1)));
       end
 
       // Consumed counts, with the TLP whose first beat waits on TX counted

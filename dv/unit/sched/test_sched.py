@@ -733,6 +733,32 @@ async def transmit_stall(dut):
     assert len(tb.stall_cycles) == 1
 
 
+@cocotb.test()
+async def completion_grant_cycles(dut):
+    """A Cpl goes in its first cycle with room for a 4 KB completion, else one cycle later."""
+    tb = Bench(dut, 81)
+    rng = tb.rng
+    await tb.start()
+    await tb.run(4)
+    # Data credits: infinite, finite with room for 4 KB, finite with 8 credits
+    for tag, (inf, room, wait) in enumerate(((1, 0, 0), (0, 300, 0), (0, 8, 1))):
+        tb.inf[CPLD] = inf
+        tb.limits[CPLD] = tb.model.used[CPLD] + room
+        await tb.run(3)
+        tlp = make_cpl(rng, tag, 4)
+        tb.cpl_src.append(tlp)
+        shown = taken = None
+        for _ in range(10):
+            await tb.step()
+            if shown is None and tlp in tb.entered:
+                shown = tb.cycle
+            if taken is None and (tb.cpl_started or tlp not in tb.cpl_src):
+                taken = tb.cycle
+        tb.check()
+        assert shown is not None and taken is not None, f"completion {tag} not taken"
+        assert taken - shown == wait, f"completion {tag} taken {taken - shown} cycles after its sop"
+
+
 # -----------------------------------------------------------------------------
 # Runner
 # -----------------------------------------------------------------------------
