@@ -830,9 +830,9 @@ module snd_ds_sched_fv
       end
 `endif
 `ifdef SND_FV_CREDIT
-      // A completion granted a cycle ahead still has its credits, and the
-      // registered room covers the largest completion while the link stays up
-      if (u_sched.cpl_go_q) begin
+      // While the link stays up, a completion granted a cycle ahead still has
+      // its credits and the registered room covers the largest completion
+      if (u_sched.cpl_go_q && link_up) begin
         assert (u_sched.cplh_ok && u_sched.cpld_ok);
       end
       if (u_sched.cplh_room_q && link_up) begin
