@@ -244,9 +244,17 @@ module snd_ds_sched
   logic                 cplh_ok;
   logic                 cpld_ok;
 
-  assign p_need   = data_credits(p_head_hdr);
-  assign np_need  = data_credits(np_head_hdr);
-  assign cpl_need = data_credits(cpl.hdr);
+  // Non-posted requests carry at most one DW, so their data need is one
+  // credit or none and the check does not wait on the queue head
+  logic np_has_data;
+  logic npd_ok_none;
+  logic npd_ok_one;
+
+  assign np_has_data = hdr_has_data(np_head_hdr);
+  assign p_need      = data_credits(p_head_hdr);
+  assign np_need     = FC_DATA_W'(np_has_data);
+  assign cpl_need    = data_credits(cpl.hdr);
+  assign npd_ok      = np_has_data ? npd_ok_one : npd_ok_none;
 
   snd_fc_check #(
       .W(FC_HDR_W)
@@ -284,8 +292,18 @@ module snd_ds_sched
       .infinite(fc_inf[FC_NPD]),
       .limit   (fc_npd_limit),
       .consumed(npd_used),
-      .needed  (np_need),
-      .ok      (npd_ok)
+      .needed  (FC_DATA_W'(1)),
+      .ok      (npd_ok_one)
+  );
+
+  snd_fc_check #(
+      .W(FC_DATA_W)
+  ) u_npd_none (
+      .infinite(fc_inf[FC_NPD]),
+      .limit   (fc_npd_limit),
+      .consumed(npd_used),
+      .needed  ('0),
+      .ok      (npd_ok_none)
   );
 
   snd_fc_check #(
