@@ -671,6 +671,9 @@ module snd_ds_sched_fv
       if (out_first) begin
         assert (u_sched.out_np_q ? is_request(out_hdr) : (is_posted(out_hdr) || is_cpl(out_hdr)));
       end
+      if (out_first && u_sched.out_np_q) begin
+        assert (!hdr_has_data(out_hdr) || (hdr_length(out_hdr) == 10'd1));
+      end
 
       // Registered flags of the completion fast path
       assert (u_sched.p_clear_q == (u_sched.p_enq == u_sched.p_granted));
@@ -701,6 +704,8 @@ module snd_ds_sched_fv
       for (int k = 0; k < NP_DEPTH; k++) begin
         if (WAIT_W'(k) < np_count) begin
           assert (is_request(u_sched.u_npq.hdr_mem[np_rd + NPTR_W'(k)]));
+          assert (!hdr_has_data(u_sched.u_npq.hdr_mem[np_rd + NPTR_W'(k)]) ||
+                  (hdr_length(u_sched.u_npq.hdr_mem[np_rd + NPTR_W'(k)]) == 10'd1));
         end
       end
 
