@@ -15,10 +15,11 @@ output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with
 a hold margin of 0.2 ns, or 0.4 ns in a unit with SRAM macros, because
 the routed hold slack at the macro data pins came out up to 0.34 ns below
 the estimate after global routing. A logic port gets 4.0 ns of maximum delay and
-0.5 ns of minimum delay. The configuration inputs of a unit (the mode and
-window fields and the timer tick, listed per unit in the configuration) are
-wired straight to flops of the register file, so their maximum input delay
-is 1.5 ns, the delay of a register output and a wire across the die. The make variable ``UNIT`` selects one unit.
+0.5 ns of minimum delay. An input wired straight to a flop of its source
+(the configuration fields and timer tick of the register file, and the
+retired-write count of the posted-write path, listed per unit in the
+configuration) gets a maximum input delay of 1.5 ns, the delay of a register
+output and a wire across the die. The make variable ``UNIT`` selects one unit.
 Without it, every unit runs, smallest first, and ``syn/pnr_check.py`` checks
 the reports.
 

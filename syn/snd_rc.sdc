@@ -24,13 +24,13 @@ set_input_delay  -min $in_min  -clock clk $data_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
-# Configuration inputs of a layout unit
-# Every configuration field and the timer tick come from a flop of the
-# register file with at most one gate after it, so the ports that the layout
-# configuration names in PNR_CFG_PORTS get the delay of a register output and
-# a wire across the die instead of the budget of a logic port. The top level
-# names none.
-set cfg_max     1.5
-if {[info exists ::env(PNR_CFG_PORTS)] && $::env(PNR_CFG_PORTS) ne ""} {
-  set_input_delay -max $cfg_max -clock clk [get_ports $::env(PNR_CFG_PORTS)]
+# Register inputs of a layout unit
+# The ports that the layout configuration names in PNR_REG_INPUTS are wired
+# straight to a flop of their source (a configuration field, the timer tick,
+# the retired-write count) with at most one gate after it, so they get the
+# delay of a register output and a wire across the die instead of the budget
+# of a logic port. The top level names none.
+set reg_in_max  1.5
+if {[info exists ::env(PNR_REG_INPUTS)] && $::env(PNR_REG_INPUTS) ne ""} {
+  set_input_delay -max $reg_in_max -clock clk [get_ports $::env(PNR_REG_INPUTS)]
 }

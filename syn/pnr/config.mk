@@ -33,22 +33,24 @@ UNIT_host_np      = snd_host_np
 UNIT_host_wr      = snd_host_wr
 UNIT_host_resp    = snd_host_resp
 
-# Configuration inputs: ports wired straight to register-file fields
-CFG_WRAPPER         = cfg_port* cfg_glb* cfg_tick
-CFG_regs            =
-CFG_cont            = $(CFG_WRAPPER)
-CFG_sched           = $(CFG_WRAPPER)
-CFG_tracker         = $(CFG_WRAPPER)
-CFG_rx              = $(CFG_WRAPPER)
-CFG_rx_post_buf     =
-CFG_ds_pq           =
-CFG_dma_post        = db_enable db_base* db_limit*
-CFG_dma_rdq         = mps rcb req_id* db_enable db_base* db_limit*
-CFG_host_decode     = port_cfg* ecam_enable ecam_base*
-CFG_host_rd         = resp_ones mrrs* crs_retry* tick
-CFG_host_wq         = resp_ones crs_retry* tick
-CFG_host_np         = req_id*
-CFG_host_wr         = mps* req_id*
+# Inputs wired straight to a flop of their source: configuration fields of
+# the register file, its timer tick, and the retired-write count of the
+# posted-write path
+REGIN_WRAPPER       = cfg_port* cfg_glb* cfg_tick
+REGIN_regs          =
+REGIN_cont          = $(REGIN_WRAPPER)
+REGIN_sched         = $(REGIN_WRAPPER)
+REGIN_tracker       = $(REGIN_WRAPPER) fence_retired*
+REGIN_rx            = $(REGIN_WRAPPER)
+REGIN_rx_post_buf   =
+REGIN_ds_pq         =
+REGIN_dma_post      = db_enable db_base* db_limit*
+REGIN_dma_rdq       = mps rcb req_id* db_enable db_base* db_limit*
+REGIN_host_decode   = port_cfg* ecam_enable ecam_base*
+REGIN_host_rd       = resp_ones mrrs* crs_retry* tick
+REGIN_host_wq       = resp_ones crs_retry* tick
+REGIN_host_np       = req_id*
+REGIN_host_wr       = mps* req_id*
 
 UNIT_ROW := $(UNIT_$(UNIT))
 ifeq ($(strip $(UNIT_ROW)),)
@@ -58,7 +60,7 @@ endif
 export DESIGN_NAME     = $(word 1,$(UNIT_ROW))
 export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES  += $(wildcard $(PNR_DIR)/snd_pnr_*.sv)
-export PNR_CFG_PORTS   = $(CFG_$(UNIT))
+export PNR_REG_INPUTS  = $(REGIN_$(UNIT))
 
 # -----------------------------------------------------------------------------
 # Floorplan
