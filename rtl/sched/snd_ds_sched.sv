@@ -123,13 +123,22 @@ module snd_ds_sched
   );
 
   // Enqueue and grant counts, discarded TLPs count as granted
+  logic [SEQ_W-1:0] p_enq_next;
+  logic [SEQ_W-1:0] p_granted_next;
+  logic             p_clear_q;
+
+  assign p_enq_next     = p_enq + SEQ_W'(p_commit);
+  assign p_granted_next = p_granted + SEQ_W'(p_take || p_discard);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p_enq     <= '0;
       p_granted <= '0;
+      p_clear_q <= 1'b1;
     end else begin
-      p_enq     <= p_enq + SEQ_W'(p_commit);
-      p_granted <= p_granted + SEQ_W'(p_take || p_discard);
+      p_enq     <= p_enq_next;
+      p_granted <= p_granted_next;
+      p_clear_q <= (p_enq_next == p_granted_next);
     end
   end
 
@@ -235,9 +244,17 @@ module snd_ds_sched
   logic                 cplh_ok;
   logic                 cpld_ok;
 
-  assign p_need   = data_credits(p_head_hdr);
-  assign np_need  = data_credits(np_head_hdr);
-  assign cpl_need = data_credits(cpl.hdr);
+  // Non-posted requests carry at most one DW, so their data need is one
+  // credit or none and the check does not wait on the queue head
+  logic np_has_data;
+  logic npd_ok_none;
+  logic npd_ok_one;
+
+  assign np_has_data = hdr_has_data(np_head_hdr);
+  assign p_need      = data_credits(p_head_hdr);
+  assign np_need     = FC_DATA_W'(np_has_data);
+  assign cpl_need    = data_credits(cpl.hdr);
+  assign npd_ok      = np_has_data ? npd_ok_one : npd_ok_none;
 
   snd_fc_check #(
       .W(FC_HDR_W)
@@ -275,8 +292,18 @@ module snd_ds_sched
       .infinite(fc_inf[FC_NPD]),
       .limit   (fc_npd_limit),
       .consumed(npd_used),
-      .needed  (np_need),
-      .ok      (npd_ok)
+      .needed  (FC_DATA_W'(1)),
+      .ok      (npd_ok_one)
+  );
+
+  snd_fc_check #(
+      .W(FC_DATA_W)
+  ) u_npd_none (
+      .infinite(fc_inf[FC_NPD]),
+      .limit   (fc_npd_limit),
+      .consumed(npd_used),
+      .needed  ('0),
+      .ok      (npd_ok_none)
   );
 
   snd_fc_check #(
@@ -306,8 +333,6 @@ module snd_ds_sched
       pd_used   <= '0;
       nph_used  <= '0;
       npd_used  <= '0;
-      cplh_used <= '0;
-      cpld_used <= '0;
     end else begin
       if (p_take) begin
         ph_used <= ph_used + 1'b1;
@@ -317,18 +342,94 @@ module snd_ds_sched
         nph_used <= nph_used + 1'b1;
         npd_used <= npd_used + np_need;
       end
-      if (cpl_take) begin
-        cplh_used <= cplh_used + 1'b1;
-        cpld_used <= cpld_used + cpl_need;
-      end
     end
   end
+
+  // Completion credits for the largest completion, checked a cycle ahead
+  localparam logic [FC_DATA_W-1:0] CPL_MAX_NEED = FC_DATA_W'(256);
+
+  logic [ FC_HDR_W-1:0] cplh_used_next;
+  logic [FC_DATA_W-1:0] cpld_used_next;
+  logic                 cplh_room;
+  logic                 cpld_room;
+  logic                 cplh_room_q;
+  logic                 cpld_room_q;
+  logic                 cpl_room;
+
+  assign cplh_used_next = link_rise ? '0 : cplh_used + FC_HDR_W'(cpl_take);
+  assign cpld_used_next = link_rise ? '0 : cpld_used + (cpl_take ? cpl_need : '0);
+
+  snd_fc_check #(
+      .W(FC_HDR_W)
+  ) u_cplh_room (
+      .infinite(1'b0),
+      .limit   (fc_cplh_limit),
+      .consumed(cplh_used_next),
+      .needed  (FC_HDR_W'(1)),
+      .ok      (cplh_room)
+  );
+
+  snd_fc_check #(
+      .W(FC_DATA_W)
+  ) u_cpld_room (
+      .infinite(1'b0),
+      .limit   (fc_cpld_limit),
+      .consumed(cpld_used_next),
+      .needed  (CPL_MAX_NEED),
+      .ok      (cpld_room)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cplh_used   <= '0;
+      cpld_used   <= '0;
+      cplh_room_q <= 1'b0;
+      cpld_room_q <= 1'b0;
+    end else begin
+      cplh_used   <= cplh_used_next;
+      cpld_used   <= cpld_used_next;
+      cplh_room_q <= link_ok && cplh_room;
+      cpld_room_q <= link_ok && cpld_room;
+    end
+  end
+
+  // Infinite flags are taken live, so a flag that has dropped since the last
+  // cycle never opens the fast path
+  assign cpl_room = (fc_inf[FC_CPLH] || cplh_room_q) && (fc_inf[FC_CPLD] || cpld_room_q);
 
   // ===========================================================================
   // Arbitration
   // ===========================================================================
   logic [SRCS-1:0] req;
   logic [SRCS-1:0] grant;
+  logic [SRCS-1:0] taken;
+  logic [SRCS-1:0] last_q;
+  logic [SRCS-1:0] last_next;
+  logic [SRCS-1:0] next_grant;
+  logic            port_ok;
+  logic            cpl_go_q;
+  logic            cpl_turn_q;
+  logic            cpl_fast;
+  logic            cpl_go;
+
+  // Round robin, requests above the last winner first
+  function automatic logic [SRCS-1:0] rr_pick(input logic [SRCS-1:0] request,
+                                              input logic [SRCS-1:0] last);
+    logic [  SRCS-1:0] above;
+    logic [2*SRCS-1:0] doubled;
+    logic [2*SRCS-1:0] first;
+    above = '0;
+    for (int i = 0; i < SRCS; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (last[j]) begin
+          above[i] = 1'b1;
+        end
+      end
+    end
+    doubled = {request, request & above};
+    first   = doubled & ~(doubled - 1'b1);
+    return first[SRCS-1:0] | first[2*SRCS-1:SRCS];
+  endfunction
 
   assign req[SRC_P]   = p_head_valid && ph_ok && pd_ok;
   assign req[SRC_NP]  = np_head_valid && np_head_eligible && nph_ok && npd_ok;
@@ -337,22 +438,41 @@ module snd_ds_sched
   // A new TLP starts once the last one has loaded its eop beat, and not in
   // the cycle the consumed counters restart
   assign link_ok      = link_up_q && ctl.link_up;
+  assign port_ok      = ctl.active && !ctl.flush && link_ok;
   assign out_load     = !out_valid_q || tx.ready;
-  assign grant_ok     = (cur_q == CUR_NONE) && out_load && ctl.active && !ctl.flush && link_ok;
+  assign grant_ok     = (cur_q == CUR_NONE) && out_load && port_ok;
 
-  snd_rr_arb #(
-      .N(SRCS)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (req),
-      .advance(grant_ok),
-      .grant  (grant)
-  );
+  // A completion goes only on flags registered in the cycle before, so
+  // cpl.ready never waits on the credit checks or the posted queue head.
+  // A completion granted a cycle ahead keeps its grant while it waits,
+  // because its credits and its place behind posted TLPs only improve. A new
+  // head may go at once when it has the turn, no posted TLP is pending and
+  // the credits cover the largest completion. Relaxed ordering is looked at
+  // live, since RO_EN may have been cleared meanwhile.
+  assign cpl_fast     = cpl_turn_q && cpl_room && (cpl_met_q || cpl_relaxed || (!cpl_seen_q && p_clear_q));
+  assign cpl_go       = cpl_head && ((cpl_go_q && (cpl_met_q || cpl_relaxed)) || cpl_fast);
+  assign grant        = cpl_go ? SRCS'(1 << SRC_CPL) : rr_pick(req & ~SRCS'(1 << SRC_CPL), last_q);
 
-  assign p_take   = grant_ok && grant[SRC_P];
-  assign np_take  = grant_ok && grant[SRC_NP];
-  assign cpl_take = grant_ok && grant[SRC_CPL];
+  assign p_take       = grant_ok && grant[SRC_P];
+  assign np_take      = grant_ok && grant[SRC_NP];
+  assign cpl_take     = grant_ok && grant[SRC_CPL];
+  assign taken        = {cpl_take, np_take, p_take};
+
+  // Next slot, with the source taken now last in turn and left out
+  assign last_next    = (taken != '0) ? taken : last_q;
+  assign next_grant   = rr_pick(req & ~taken, last_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q     <= SRCS'(1 << SRC_CPL);
+      cpl_go_q   <= 1'b0;
+      cpl_turn_q <= 1'b0;
+    end else begin
+      last_q     <= last_next;
+      cpl_go_q   <= port_ok && !cpl_take && (cpl_go || next_grant[SRC_CPL]);
+      cpl_turn_q <= rr_pick((req & ~taken) | SRCS'(1 << SRC_CPL), last_next) == SRCS'(1 << SRC_CPL);
+    end
+  end
 
   // ===========================================================================
   // TX output register
