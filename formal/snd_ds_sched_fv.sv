@@ -671,6 +671,21 @@ module snd_ds_sched_fv
       if (out_first) begin
         assert (u_sched.out_np_q ? is_request(out_hdr) : (is_posted(out_hdr) || is_cpl(out_hdr)));
       end
+      if (out_first && u_sched.out_np_q) begin
+        assert (!hdr_has_data(out_hdr) || (hdr_length(out_hdr) == 10'd1));
+      end
+
+      // Registered flags of the completion fast path
+      assert (u_sched.p_clear_q == (u_sched.p_enq == u_sched.p_granted));
+      if (u_sched.cplh_room_q || u_sched.cpld_room_q) begin
+        assert (link_up_q);
+      end
+
+      // Completion granted a cycle ahead, held unchanged since
+      if (u_sched.cpl_go_q) begin
+        assert (cpl_hold && cpl_sop_q && u_sched.cpl_seen_q);
+        assert (active_q && link_up_q && (u_sched.cur_q != CUR_CPL));
+      end
 
       // Queue classes
       if (p_open && !p_bad) begin
@@ -689,6 +704,8 @@ module snd_ds_sched_fv
       for (int k = 0; k < NP_DEPTH; k++) begin
         if (WAIT_W'(k) < np_count) begin
           assert (is_request(u_sched.u_npq.hdr_mem[np_rd + NPTR_W'(k)]));
+          assert (!hdr_has_data(u_sched.u_npq.hdr_mem[np_rd + NPTR_W'(k)]) ||
+                  (hdr_length(u_sched.u_npq.hdr_mem[np_rd + NPTR_W'(k)]) == 10'd1));
         end
       end
 
@@ -818,6 +835,19 @@ module snd_ds_sched_fv
       end
 `endif
 `ifdef SND_FV_CREDIT
+      // While the link stays up, a completion granted a cycle ahead still has
+      // its credits and the registered room covers the largest completion
+      if (u_sched.cpl_go_q && link_up) begin
+        assert (u_sched.cplh_ok && u_sched.cpld_ok);
+      end
+      if (u_sched.cplh_room_q && link_up) begin
+        assert (FC_HDR_W'(fc_cplh_limit - u_sched.cplh_used - 1'b1) <= FC_HDR_W'(1 << (FC_HDR_W - 1)));
+      end
+      if (u_sched.cpld_room_q && link_up) begin
+        assert (FC_DATA_W'(fc_cpld_limit - u_sched.cpld_used - FC_DATA_W'(256)) <=
+                FC_DATA_W'(1 << (FC_DATA_W - 1)));
+      end
+
       // Consumed counts, with the TLP whose first beat waits on TX counted
       // by the scheduler only, and that TLP within the last limits
       if (link_up_q) begin
