@@ -412,20 +412,17 @@ module snd_host_rd
   // ===========================================================================
   logic             issue_adv;
   logic [PTR_W-1:0] issue_next;
-
   logic [IDX_W-1:0] ent_next;
   logic             issue_fill;
-
-  assign issue_adv  = spl_skip || (spl_grant && spl_done);
-  assign issue_next = issue_q + PTR_W'(issue_adv);
-  assign ent_next   = ent + 1'b1;
-
   logic [PTR_W-1:0] head_next;
   logic [IDX_W-1:0] h_next;
   logic             head_fill;
   logic             head_split;
   logic [      7:0] spl_lines_next;
 
+  assign issue_adv      = spl_skip || (spl_grant && spl_done);
+  assign issue_next     = issue_q + PTR_W'(issue_adv);
+  assign ent_next       = ent + 1'b1;
   assign head_next      = head_q + PTR_W'(r_retire);
   assign h_next         = head_next[IDX_W-1:0];
   assign spl_lines_next = rt_lines[ent] + 8'(spl_nlines);
