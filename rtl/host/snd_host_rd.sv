@@ -149,7 +149,6 @@ module snd_host_rd
   logic                   spl_skip;
   logic                   spl_fresh_q;
   logic [BURST_OFF_W-1:0] spl_cur_q;
-  logic [BURST_OFF_W-1:0] spl_cur;
   logic [BURST_OFF_W-1:0] spl_mend;
   logic [            5:0] spl_nlines;
   logic                   spl_done;
@@ -160,9 +159,15 @@ module snd_host_rd
   logic [     RPTR_W-1:0] ring_alloc_q;
   logic [     RPTR_W-1:0] ring_free_q;
 
+  // Copy of the entry at issue_q, and the splitter position inside it
+  logic [           63:2] issue_addr_q;
+  logic [BURST_OFF_W-1:0] issue_end_q;
+  logic [            3:0] issue_be_q;
+  logic                   issue_cfg_q;
+  logic                   issue_type1_q;
+
   assign ent       = issue_q[IDX_W-1:0];
   assign spl_has   = (issue_q != tail_q);
-  assign spl_cur   = spl_fresh_q ? {1'b0, rt_addr[ent][11:0]} : spl_cur_q;
 
   always_comb begin
     alloc_line             = '0;
@@ -183,34 +188,34 @@ module snd_host_rd
       MRRS_512: mask = BURST_OFF_W'(9'd511);
       default:  mask = BURST_OFF_W'(9'd511);
     endcase
-    boundary      = (spl_cur | mask) + 1'b1;
-    spl_mend      = (rt_end[ent] < boundary) ? rt_end[ent] : boundary;
+    boundary      = (spl_cur_q | mask) + 1'b1;
+    spl_mend      = (issue_end_q < boundary) ? issue_end_q : boundary;
     last_byte     = spl_mend - 1'b1;
-    dw_count      = 10'(last_byte[12:2] - spl_cur[12:2] + 11'd1);
-    first_be      = 4'hF << spl_cur[1:0];
+    dw_count      = 10'(last_byte[12:2] - spl_cur_q[12:2] + 11'd1);
+    first_be      = 4'hF << spl_cur_q[1:0];
     last_be       = 4'hF >> (2'd3 - last_byte[1:0]);
-    spl_done      = rt_cfg[ent] || (spl_mend == rt_end[ent]);
-    spl_nlines    = rt_cfg[ent] ? 6'd1 : 6'(last_byte[12:4] - spl_cur[12:4] + 9'd1);
+    spl_done      = issue_cfg_q || (spl_mend == issue_end_q);
+    spl_nlines    = issue_cfg_q ? 6'd1 : 6'(last_byte[12:4] - spl_cur_q[12:4] + 9'd1);
 
     spl_req       = '0;
     spl_req.entry = ent;
     spl_req.line  = alloc_line;
-    if (rt_cfg[ent]) begin
+    if (issue_cfg_q) begin
       spl_req.kind    = NP_CFGRD;
-      spl_req.type1   = rt_type1[ent];
-      spl_req.dw_addr = rt_addr[ent][63:2];
+      spl_req.type1   = issue_type1_q;
+      spl_req.dw_addr = issue_addr_q;
       spl_req.len     = 10'd1;
-      spl_req.fbe     = rt_be[ent];
+      spl_req.fbe     = issue_be_q;
       spl_req.bytes   = MRD_BYTES_W'(4);
-      spl_req.vid     = (rt_addr[ent][11:2] == 10'd0) && (rt_be[ent][1:0] == 2'b11);
+      spl_req.vid     = (issue_addr_q[11:2] == 10'd0) && (issue_be_q[1:0] == 2'b11);
     end else begin
       spl_req.kind    = NP_MRD;
-      spl_req.dw_addr = {rt_addr[ent][63:12], spl_cur[11:2]};
+      spl_req.dw_addr = {issue_addr_q[63:12], spl_cur_q[11:2]};
       spl_req.len     = dw_count;
       spl_req.fbe     = (dw_count == 10'd1) ? (first_be & last_be) : first_be;
       spl_req.lbe     = (dw_count == 10'd1) ? 4'd0 : last_be;
-      spl_req.bytes   = MRD_BYTES_W'(spl_mend - spl_cur);
-      spl_req.lower   = spl_cur[6:0];
+      spl_req.bytes   = MRD_BYTES_W'(spl_mend - spl_cur_q);
+      spl_req.lower   = spl_cur_q[6:0];
     end
   end
 
@@ -228,7 +233,6 @@ module snd_host_rd
   logic [            7:0] r_off_q;
   logic [  AXI_LEN_W-1:0] r_beat_q;
   logic [           11:0] r_addr;
-  logic [            7:0] r_off;
   logic [RING_LINE_W-1:0] r_line;
   logic [     LINE_W-1:0] r_index;
   logic                   r_alloc_ok;
@@ -244,6 +248,17 @@ module snd_host_rd
   logic [      LINES-1:0] line_valid_q;
   cst_e                   line_st       [LINES];
 
+  // Copy of the entry at head_q
+  logic [  HOST_ID_W-1:0] head_id_q;
+  logic [           63:0] head_addr_q;
+  logic [  AXI_LEN_W-1:0] head_len_q;
+  logic [            2:0] head_size_q;
+  logic [            3:0] head_be_q;
+  logic [RING_LINE_W-1:0] head_first_line_q;
+  logic [            7:0] head_lines_q;
+  logic                   head_cfg_q;
+  logic                   head_type1_q;
+
   function automatic cst_e rel_cst(input rel_status_e status);
     case (status)
       REL_OK:      return ST_OK;
@@ -258,11 +273,13 @@ module snd_host_rd
 
   assign h          = head_q[IDX_W-1:0];
   assign r_has      = (head_q != tail_q);
-  assign r_addr     = r_fresh_q ? rt_addr[h][11:0] : r_addr_q;
-  assign r_off      = r_fresh_q ? 8'd0 : r_off_q;
-  assign r_line     = rt_first_line[h] + (rt_cfg[h] ? 8'd0 : r_off);
-  assign r_alloc_ok = (r_off < rt_lines[h]);
+  assign r_addr     = r_fresh_q ? head_addr_q[11:0] : r_addr_q;
+  assign r_alloc_ok = (r_off_q < head_lines_q);
   assign r_cont     = cut || rt_cont[h];
+
+  // The line offset stays zero before the first beat and for a configuration
+  // read, so it is added with no select in front of the ring lookup.
+  assign r_line     = head_first_line_q + r_off_q;
 
   // Release bypass, so a line released this cycle can be read at once
   assign r_index    = r_line[LINE_W-1:0];
@@ -272,17 +289,17 @@ module snd_host_rd
 
   always_comb begin
     beat             = '0;
-    beat.id          = rt_id[h];
-    beat.last        = (r_beat_q == rt_len[h]);
-    beat.short_burst = (rt_len[h] <= AXI_LEN_W'(1'b1));
+    beat.id          = head_id_q;
+    beat.last        = (r_beat_q == head_len_q);
+    beat.short_burst = (head_len_q <= AXI_LEN_W'(1'b1));
     beat.half        = r_addr[3];
-    beat.cfg         = rt_cfg[h];
+    beat.cfg         = head_cfg_q;
     if (r_cont) begin
       beat.kind = resp_ones ? RK_ONES : RK_SLVERR;
     end else begin
       case (r_st)
         ST_OK:   beat.kind = RK_DATA;
-        ST_UR:   beat.kind = rt_cfg[h] ? RK_ONES : RK_SLVERR;
+        ST_UR:   beat.kind = head_cfg_q ? RK_ONES : RK_SLVERR;
         ST_ERR:  beat.kind = RK_SLVERR;
         ST_CRS:  beat.kind = RK_SLVERR;
         default: beat.kind = RK_SLVERR;
@@ -295,10 +312,10 @@ module snd_host_rd
   always_comb begin
     logic [BURST_OFF_W-1:0] step;
     logic [BURST_OFF_W-1:0] aligned;
-    step          = BURST_OFF_W'(1'b1) << rt_size[h];
+    step          = BURST_OFF_W'(1'b1) << head_size_q;
     aligned       = {1'b0, r_addr} & ~(step - 1'b1);
     r_next        = aligned + step;
-    r_line_change = !rt_cfg[h] && (r_next[12:4] != {1'b0, r_addr[11:4]});
+    r_line_change = !head_cfg_q && (r_next[12:4] != {1'b0, r_addr[11:4]});
   end
 
   // A line is freed when its last beat leaves, only if it was ever allocated
@@ -316,7 +333,7 @@ module snd_host_rd
   logic                   crs_wait_q;
   logic                   crs_due_q;
 
-  assign crs_seen  = r_has && !r_cont && rt_cfg[h] && r_alloc_ok &&
+  assign crs_seen  = r_has && !r_cont && head_cfg_q && r_alloc_ok &&
                      line_valid_q[r_index] && (line_st[r_index] == ST_CRS);
   assign crs_again = (crs_count_q < crs_retry);
   assign rty_valid = crs_due_q && !cut;
@@ -324,14 +341,14 @@ module snd_host_rd
   always_comb begin
     rty_req         = '0;
     rty_req.kind    = NP_CFGRD;
-    rty_req.type1   = rt_type1[h];
-    rty_req.dw_addr = rt_addr[h][63:2];
+    rty_req.type1   = head_type1_q;
+    rty_req.dw_addr = head_addr_q[63:2];
     rty_req.len     = 10'd1;
-    rty_req.fbe     = rt_be[h];
+    rty_req.fbe     = head_be_q;
     rty_req.entry   = h;
-    rty_req.line    = rt_first_line[h];
+    rty_req.line    = head_first_line_q;
     rty_req.bytes   = MRD_BYTES_W'(4);
-    rty_req.vid     = (rt_addr[h][11:2] == 10'd0) && (rt_be[h][1:0] == 2'b11);
+    rty_req.vid     = (head_addr_q[11:2] == 10'd0) && (head_be_q[1:0] == 2'b11);
   end
 
   always_ff @(posedge clk) begin
@@ -395,9 +412,99 @@ module snd_host_rd
   // ===========================================================================
   logic             issue_adv;
   logic [PTR_W-1:0] issue_next;
+  logic [IDX_W-1:0] ent_next;
+  logic             issue_fill;
+  logic [PTR_W-1:0] head_next;
+  logic [IDX_W-1:0] h_next;
+  logic             head_fill;
+  logic             head_split;
+  logic [      7:0] spl_lines_next;
 
-  assign issue_adv  = spl_skip || (spl_grant && spl_done);
-  assign issue_next = issue_q + PTR_W'(issue_adv);
+  assign issue_adv      = spl_skip || (spl_grant && spl_done);
+  assign issue_next     = issue_q + PTR_W'(issue_adv);
+  assign ent_next       = ent + 1'b1;
+  assign head_next      = head_q + PTR_W'(r_retire);
+  assign h_next         = head_next[IDX_W-1:0];
+  assign spl_lines_next = rt_lines[ent] + 8'(spl_nlines);
+
+  // An allocation or a grant into the entry that is at issue_q or head_q next
+  // cycle is copied from the inputs, because the table takes the same write
+  // only at that edge.
+  assign issue_fill = alloc_fire && (tail_q == issue_next);
+  assign head_fill  = alloc_fire && (tail_q == head_next);
+  assign head_split = spl_grant && (issue_q == head_next);
+
+  // Issue entry copy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_addr_q  <= '0;
+      issue_end_q   <= '0;
+      issue_be_q    <= '0;
+      issue_cfg_q   <= 1'b0;
+      issue_type1_q <= 1'b0;
+      spl_cur_q     <= '0;
+    end else if (issue_fill) begin
+      issue_addr_q  <= alloc_addr[63:2];
+      issue_end_q   <= alloc_end;
+      issue_be_q    <= alloc_be;
+      issue_cfg_q   <= alloc_cfg;
+      issue_type1_q <= alloc_type1;
+      spl_cur_q     <= {1'b0, alloc_addr[11:0]};
+    end else if (issue_adv) begin
+      issue_addr_q  <= rt_addr[ent_next][63:2];
+      issue_end_q   <= rt_end[ent_next];
+      issue_be_q    <= rt_be[ent_next];
+      issue_cfg_q   <= rt_cfg[ent_next];
+      issue_type1_q <= rt_type1[ent_next];
+      spl_cur_q     <= {1'b0, rt_addr[ent_next][11:0]};
+    end else if (spl_grant) begin
+      spl_cur_q <= spl_mend;
+    end
+  end
+
+  // Head entry copy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_id_q         <= '0;
+      head_addr_q       <= '0;
+      head_len_q        <= '0;
+      head_size_q       <= '0;
+      head_be_q         <= '0;
+      head_first_line_q <= '0;
+      head_lines_q      <= '0;
+      head_cfg_q        <= 1'b0;
+      head_type1_q      <= 1'b0;
+    end else begin
+      if (head_fill) begin
+        head_id_q         <= alloc_id;
+        head_addr_q       <= alloc_addr;
+        head_len_q        <= alloc_len;
+        head_size_q       <= alloc_size;
+        head_be_q         <= alloc_be;
+        head_first_line_q <= rt_first_line[h_next];
+        head_lines_q      <= '0;
+        head_cfg_q        <= alloc_cfg;
+        head_type1_q      <= alloc_type1;
+      end else if (r_retire) begin
+        head_id_q         <= rt_id[h_next];
+        head_addr_q       <= rt_addr[h_next];
+        head_len_q        <= rt_len[h_next];
+        head_size_q       <= rt_size[h_next];
+        head_be_q         <= rt_be[h_next];
+        head_first_line_q <= rt_first_line[h_next];
+        head_lines_q      <= rt_lines[h_next];
+        head_cfg_q        <= rt_cfg[h_next];
+        head_type1_q      <= rt_type1[h_next];
+      end
+
+      if (head_split) begin
+        head_lines_q <= spl_lines_next;
+        if (spl_fresh_q) begin
+          head_first_line_q <= alloc_line;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -405,7 +512,6 @@ module snd_host_rd
       issue_q      <= '0;
       head_q       <= '0;
       spl_fresh_q  <= 1'b1;
-      spl_cur_q    <= '0;
       ring_alloc_q <= '0;
       ring_free_q  <= '0;
       r_fresh_q    <= 1'b1;
@@ -441,11 +547,10 @@ module snd_host_rd
       // Splitter progress
       if (spl_grant) begin
         ring_alloc_q  <= ring_alloc_q + RPTR_W'(spl_nlines);
-        rt_lines[ent] <= rt_lines[ent] + 8'(spl_nlines);
+        rt_lines[ent] <= spl_lines_next;
         if (spl_fresh_q) begin
           rt_first_line[ent] <= alloc_line;
         end
-        spl_cur_q <= spl_mend;
       end
       if (issue_adv) begin
         spl_fresh_q <= 1'b1;
@@ -458,7 +563,7 @@ module snd_host_rd
       if (beat_take) begin
         r_fresh_q <= 1'b0;
         r_addr_q  <= r_next[11:0];
-        r_off_q   <= r_off + 8'(r_line_change);
+        r_off_q   <= r_off_q + 8'(r_line_change);
         r_beat_q  <= r_beat_q + 1'b1;
       end
       if (r_retire) begin
