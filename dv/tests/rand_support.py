@@ -213,6 +213,7 @@ class InterleavedCompleter:
         self.fault = None
         self.held = []
         self.last_sent = None
+        self.split_sent = False
         self.link.responder = self
         cocotb.start_soon(self._run())
 
@@ -225,8 +226,11 @@ class InterleavedCompleter:
         completions = self.completions(tlp)
         fault = self.fault(tlp, completions) if self.fault else None
         self.stats.split(f"host read completions per MRd, port {self.port}", len(completions))
+        if self.crosses_rcb(tlp):
+            self.stats.count("host read completions", f"RCB crossed port {self.port}")
         if len(completions) > 1:
             self.stats.count("host read completions", f"split port {self.port}")
+            self.split_sent = True
         if fault == "hang":
             self.held.append((tlp, completions))
             return True
@@ -253,6 +257,11 @@ class InterleavedCompleter:
         cpl.lower_address = 0
         return cpl
 
+    def crosses_rcb(self, tlp):
+        start = tlp.address + tlp.get_first_be_offset()
+        end = start + (tlp.get_be_byte_count() if tlp.first_be else 1)
+        return (start // self.rcb + 1) * self.rcb < end
+
     def completions(self, tlp):
         endpoint = self.link.endpoint
         region, offset = endpoint.match_bar(tlp.address)
@@ -271,6 +280,13 @@ class InterleavedCompleter:
                 stop = self.rng.choice(boundaries)
             else:
                 stop = end
+
+            # The first request of a port that crosses an RCB boundary is always split, so every seed that
+            # can reach a split completion does
+            inside = [boundary for boundary in boundaries if boundary < end]
+            if not out and stop >= end and inside and not self.split_sent:
+                stop = inside[0]
+
             dw_start = current & ~3
             dw_end = (stop + 3) & ~3
             cpl = Tlp.create_completion_data_for_tlp(tlp, completer_id)
@@ -473,7 +489,17 @@ class Stats:
 
     def check_cover(self, env, test):
         """Every cover point that each seed of this test must reach."""
-        missing = sorted(set(SEED_COVER.get(test, ())) - self.reached())
+        wanted = set(SEED_COVER.get(test, ()))
+
+        # A split is not required of a port whose MRds never crossed an RCB boundary, because a completer
+        # splits only at one (MRRS and RCB both 128 B for the whole seed)
+        crossed = self.counters.get("host read completions", Counter())
+        for port in range(2):
+            point = ("host read completions", f"split port {port}")
+            if point in wanted and not crossed[f"RCB crossed port {port}"]:
+                wanted.discard(point)
+                env.log.info("port %d: no MRd crossed an RCB boundary, split completions not required", port)
+        missing = sorted(wanted - self.reached())
         env.checker.expect(not missing, f"{test}: cover points not reached by this seed: {missing}")
 
     def collect(self, env):
