@@ -20,7 +20,8 @@ from .rand_support import (
 )
 
 SEEDS = {
-    "random_traffic": [1, 2, 3, 4, 5, 6, 7, 8],
+    # Seed 219 keeps MRRS and RCB at 128 B on port 0 throughout, so no MRd of that port can be split
+    "random_traffic": [1, 2, 3, 4, 5, 6, 7, 8, 219],
     # Seed 103 brings an unexpected completion and a timeout after a first split into the merged cover
     "random_errors": [1, 2, 3, 4, 5, 6, 7, 8, 103],
     "reset_pulses_under_traffic": [1, 2, 3, 4],
