@@ -814,6 +814,12 @@ class Scoreboard:
             self.maybe_tx[port].extend(request.completions[len(request.sent):])
         for write in self.dev_writes[port]:
             self._add_maybe_write(port, write)
+
+        # A configuration request in flight can still draw a CRS completion and be sent again
+        for entry in self.tags[port].values():
+            if entry["expected"].kind in (CFGRD0, CFGRD1, CFGWR0, CFGWR1):
+                self.maybe_retry[port].append([entry["expected"], self.model.port(port).crs_retry])
+
         self.maybe_msi[port].extend(self.msi_expect[port])
         for queue in (self.exp_p[port], self.exp_np_read[port], self.exp_np_write[port], self.exp_cpl[port],
                       self.seen_p[port], self.dev_writes[port], self.msi_expect[port]):
