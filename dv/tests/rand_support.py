@@ -719,7 +719,7 @@ class Traffic:
         self.device_reads = [[], []]
         self.tags = [set(), set()]
         self.next_tag = [0, 0]
-        self.vendor_tasks = []
+        self.vendor_answers = []
         self.buses = ((1, 1), (2, 3))
         self.watch = None
         self.completers = [InterleavedCompleter(env, port, stats) for port in range(2)]
@@ -1009,11 +1009,19 @@ class Traffic:
             length = 1 << size
             mask = [rng.random() < 0.7 for _ in range(length)] if rng.random() < 0.3 else None
             task = self.env.host.start_write(address, rng.randbytes(length), awid=arid, size=size, mask=mask)
+        elif register == 0 and function == 0 and bus == sec:
+            task = cocotb.start_soon(self._vendor_read(port, address, size, arid))
         else:
             task = self.env.host.start_read(address, 1 << size, arid=arid, size=size)
-            if register == 0 and function == 0 and bus == sec:
-                self.vendor_tasks.append((task, port, address))
         self.host_tasks[port].append((task, None, 0))
+
+    async def _vendor_read(self, port, address, size, arid):
+        # An answer given while the port is under a fault is left to the scoreboard, which knows the outcomes
+        # the fault allows, such as the contained all-ones answer
+        result = await self.env.host.read(address, 1 << size, arid=arid, size=size)
+        if not self.env.scoreboard.relaxed[port]:
+            self.vendor_answers.append((result, port, address))
+        return result
 
     # -------------------------------------------------------------------------
     # Requests answered by the block itself
@@ -1243,17 +1251,17 @@ def endpoint_regions(env, port):
 def check_vendor_reads(env, traffic):
     """Configuration reads of register 0 of a port's device give its vendor and device ID."""
     checked = 0
-    for task, port, address in traffic.vendor_tasks:
-        if not task.done() or task.result() is None or int(task.result().resp) != 0:
+    for result, port, address in traffic.vendor_answers:
+        if result is None or int(result.resp) != 0:
             continue
-        seen = bytes(task.result().data)
+        seen = bytes(result.data)
         lane = address & 3
         value = (0x1D0F | (0x5300 + port) << 16).to_bytes(4, "little")[lane:lane + len(seen)]
         crs_visible = bytes([0x01, 0x00, 0xFF, 0xFF])[lane:lane + len(seen)]
         env.checker.expect(seen in (value, crs_visible), f"port {port} vendor and device ID read at {address:#x}: "
                                                          f"{seen.hex()} instead of {value.hex()}")
         checked += 1
-    traffic.vendor_tasks = []
+    traffic.vendor_answers = []
     return checked
 
 
