@@ -23,9 +23,10 @@ SEEDS = {
     # Seed 219 keeps MRRS and RCB at 128 B on port 0 throughout, so no MRd of that port can be split, and
     # seed 260 has port 0 at RCB 64 B only briefly, with few MRds that cross an RCB boundary
     "random_traffic": [1, 2, 3, 4, 5, 6, 7, 8, 219, 260],
-    # Seed 103 brings an unexpected completion and a timeout after a first split into the merged cover, and
-    # seed 370 a CRS retry and a contained vendor ID read while its port is under a fault
-    "random_errors": [1, 2, 3, 4, 5, 6, 7, 8, 103, 370],
+    # Seed 103 brings an unexpected completion and a timeout after a first split into the merged cover, seed
+    # 308 a UR completion to a host read, and seed 370 a CRS retry and a contained vendor ID read while its
+    # port is under a fault
+    "random_errors": [1, 2, 3, 4, 5, 6, 7, 8, 103, 308, 370],
     "reset_pulses_under_traffic": [1, 2, 3, 4],
 }
 

@@ -54,7 +54,7 @@ the unit layouts in `doc/layout.rst`.
 | Per-port containment with three trigger modes, first-error log, memory drain and link hold-down | tested at top level |
 | APB4 register file and C header `sw/snd_rc_regs.h`, kept equal by a test | tested in the register unit testbench |
 | The same enumeration, MMIO and DMA scripts compared with cocotbext-pcie's own root complex | tested at top level |
-| Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 24 fixed seeds | tested at top level |
+| Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 25 fixed seeds | tested at top level |
 | RAMs behind one two-port wrapper; no read meets a write of the same address in one cycle, asserted in every simulation, and the simulation model returns X for such a read | tested at top level |
 
 This revision is not a release. Release 1.0 needs `make pnr` to pass for
