@@ -213,6 +213,7 @@ class InterleavedCompleter:
         self.fault = None
         self.held = []
         self.last_sent = None
+        self.split_sent = False
         self.link.responder = self
         cocotb.start_soon(self._run())
 
@@ -225,8 +226,11 @@ class InterleavedCompleter:
         completions = self.completions(tlp)
         fault = self.fault(tlp, completions) if self.fault else None
         self.stats.split(f"host read completions per MRd, port {self.port}", len(completions))
+        if self.crosses_rcb(tlp):
+            self.stats.count("host read completions", f"RCB crossed port {self.port}")
         if len(completions) > 1:
             self.stats.count("host read completions", f"split port {self.port}")
+            self.split_sent = True
         if fault == "hang":
             self.held.append((tlp, completions))
             return True
@@ -253,6 +257,11 @@ class InterleavedCompleter:
         cpl.lower_address = 0
         return cpl
 
+    def crosses_rcb(self, tlp):
+        start = tlp.address + tlp.get_first_be_offset()
+        end = start + (tlp.get_be_byte_count() if tlp.first_be else 1)
+        return (start // self.rcb + 1) * self.rcb < end
+
     def completions(self, tlp):
         endpoint = self.link.endpoint
         region, offset = endpoint.match_bar(tlp.address)
@@ -271,6 +280,13 @@ class InterleavedCompleter:
                 stop = self.rng.choice(boundaries)
             else:
                 stop = end
+
+            # The first request of a port that crosses an RCB boundary is always split, so every seed that
+            # can reach a split completion does
+            inside = [boundary for boundary in boundaries if boundary < end]
+            if not out and stop >= end and inside and not self.split_sent:
+                stop = inside[0]
+
             dw_start = current & ~3
             dw_end = (stop + 3) & ~3
             cpl = Tlp.create_completion_data_for_tlp(tlp, completer_id)
@@ -473,7 +489,17 @@ class Stats:
 
     def check_cover(self, env, test):
         """Every cover point that each seed of this test must reach."""
-        missing = sorted(set(SEED_COVER.get(test, ())) - self.reached())
+        wanted = set(SEED_COVER.get(test, ()))
+
+        # A split is not required of a port whose MRds never crossed an RCB boundary, because a completer
+        # splits only at one (MRRS and RCB both 128 B for the whole seed)
+        crossed = self.counters.get("host read completions", Counter())
+        for port in range(2):
+            point = ("host read completions", f"split port {port}")
+            if point in wanted and not crossed[f"RCB crossed port {port}"]:
+                wanted.discard(point)
+                env.log.info("port %d: no MRd crossed an RCB boundary, split completions not required", port)
+        missing = sorted(wanted - self.reached())
         env.checker.expect(not missing, f"{test}: cover points not reached by this seed: {missing}")
 
     def collect(self, env):
@@ -693,7 +719,7 @@ class Traffic:
         self.device_reads = [[], []]
         self.tags = [set(), set()]
         self.next_tag = [0, 0]
-        self.vendor_tasks = []
+        self.vendor_answers = []
         self.buses = ((1, 1), (2, 3))
         self.watch = None
         self.completers = [InterleavedCompleter(env, port, stats) for port in range(2)]
@@ -983,11 +1009,19 @@ class Traffic:
             length = 1 << size
             mask = [rng.random() < 0.7 for _ in range(length)] if rng.random() < 0.3 else None
             task = self.env.host.start_write(address, rng.randbytes(length), awid=arid, size=size, mask=mask)
+        elif register == 0 and function == 0 and bus == sec:
+            task = cocotb.start_soon(self._vendor_read(port, address, size, arid))
         else:
             task = self.env.host.start_read(address, 1 << size, arid=arid, size=size)
-            if register == 0 and function == 0 and bus == sec:
-                self.vendor_tasks.append((task, port, address))
         self.host_tasks[port].append((task, None, 0))
+
+    async def _vendor_read(self, port, address, size, arid):
+        # An answer given while the port is under a fault is left to the scoreboard, which knows the outcomes
+        # the fault allows, such as the contained all-ones answer
+        result = await self.env.host.read(address, 1 << size, arid=arid, size=size)
+        if not self.env.scoreboard.relaxed[port]:
+            self.vendor_answers.append((result, port, address))
+        return result
 
     # -------------------------------------------------------------------------
     # Requests answered by the block itself
@@ -1217,17 +1251,17 @@ def endpoint_regions(env, port):
 def check_vendor_reads(env, traffic):
     """Configuration reads of register 0 of a port's device give its vendor and device ID."""
     checked = 0
-    for task, port, address in traffic.vendor_tasks:
-        if not task.done() or task.result() is None or int(task.result().resp) != 0:
+    for result, port, address in traffic.vendor_answers:
+        if result is None or int(result.resp) != 0:
             continue
-        seen = bytes(task.result().data)
+        seen = bytes(result.data)
         lane = address & 3
         value = (0x1D0F | (0x5300 + port) << 16).to_bytes(4, "little")[lane:lane + len(seen)]
         crs_visible = bytes([0x01, 0x00, 0xFF, 0xFF])[lane:lane + len(seen)]
         env.checker.expect(seen in (value, crs_visible), f"port {port} vendor and device ID read at {address:#x}: "
                                                          f"{seen.hex()} instead of {value.hex()}")
         checked += 1
-    traffic.vendor_tasks = []
+    traffic.vendor_answers = []
     return checked
 
 
