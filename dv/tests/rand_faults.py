@@ -3,6 +3,8 @@
 # Faults injected into random traffic and the port recovery
 # =============================================================================
 
+import random
+
 from cocotb.triggers import RisingEdge
 
 from model import config as cfg
@@ -49,6 +51,11 @@ class Faults:
         self.check = env.checker
         self.rng = env.rng
         self.script_id = 0
+
+        # UR and CA answers alternate from a start drawn by the seed alone,
+        # because the shared stream moves with the design's cycle timing and
+        # the fixed seeds together must answer both ways
+        self.error_statuses = ["ur", "ca"] if random.Random(env.seed).random() < 0.5 else ["ca", "ur"]
 
     # -------------------------------------------------------------------------
     # Helpers
@@ -542,7 +549,8 @@ class Faults:
     async def error_completion(self, port):
         """A host read answered UR or CA: its beats fail with SLVERR, and no error is logged."""
         completer = self.traffic.completers[port]
-        status = self.rng.choice(("ur", "ca"))
+        status = self.error_statuses[0]
+        self.error_statuses.reverse()
         what = f"{status.upper()} completion to a host read"
         taken = []
 
