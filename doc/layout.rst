@@ -82,37 +82,37 @@ cross and join to the TopMetal1 stripes of the core grid. ``VDD!`` and
 
 Every unit of the block is below 40,000 cells, so every unit runs whole at
 its full parameters and none runs at reduced sizes. The host bridge (about
-70,000 cells) and the upstream DMA bridge (about 88,000 cells) are past that
+76,000 cells) and the upstream DMA bridge (about 88,000 cells) are past that
 limit and run as their sub-units, each with its own ports as the layout
 boundary. The glue logic of these two bridges (the port arbiters, response
-multiplexers and FIFOs in the bridge modules themselves, about 2,200 and
+multiplexers and FIFOs in the bridge modules themselves, about 1,900 and
 1,600 cells) is not laid out alone.
 
 The units are given in the following table. The cell counts are those of
 the unit's instance in the whole block after ``make synth``, summed over its
 sub-modules.
 
-=============  ===================  ==========  ======  ============
-Unit           Module               Run as      Cells   SRAM macros
-=============  ===================  ==========  ======  ============
-dma_rd         snd_dma_rd           sub-unit       962  8 of 512x32
-host_np        snd_host_np          sub-unit     1,293  none
-host_resp      snd_host_resp        sub-unit     1,437  none
-host_decode    snd_host_decode      sub-unit     1,909  none
-dma_cplgen     snd_dma_cplgen       sub-unit     2,131  none
-dma_post       snd_dma_post         sub-unit     2,344  none
-cont           snd_containment      whole        3,985  none
-host_wq        snd_host_wq          sub-unit     4,510  none
-regs           snd_regs             whole        6,313  none
-dma_wr         snd_dma_wr           sub-unit     7,653  none
-dma_cplout     snd_dma_cplout       sub-unit     8,603  none
-rx             snd_rx_check         whole       10,844  8 of 64x32
-host_rd        snd_host_rd          sub-unit    15,148  none
-sched          snd_ds_sched         whole       19,954  4 of 64x32
-host_wr        snd_host_wr          sub-unit    21,234  none
-tracker        snd_cpl_tracker      whole       22,405  4 of 256x32
-dma_rdq        snd_dma_rdq          sub-unit    26,684  none
-=============  ===================  ==========  ======  ============
+===========  ===============  ========  ======  ===========
+Unit         Module           Run as    Cells   SRAM macros
+===========  ===============  ========  ======  ===========
+dma_rd       snd_dma_rd       sub-unit  962     8 of 512x32
+host_np      snd_host_np      sub-unit  1,293   none
+host_resp    snd_host_resp    sub-unit  1,446   none
+dma_cplgen   snd_dma_cplgen   sub-unit  2,260   none
+dma_post     snd_dma_post     sub-unit  2,365   none
+host_decode  snd_host_decode  sub-unit  3,273   none
+cont         snd_containment  whole     3,982   none
+host_wq      snd_host_wq      sub-unit  4,513   none
+regs         snd_regs         whole     6,711   none
+dma_wr       snd_dma_wr       sub-unit  7,638   none
+dma_cplout   snd_dma_cplout   sub-unit  8,603   none
+rx           snd_rx_check     whole     10,892  8 of 64x32
+host_rd      snd_host_rd      sub-unit  16,940  none
+sched        snd_ds_sched     whole     20,477  4 of 64x32
+host_wr      snd_host_wr      sub-unit  20,921  none
+tracker      snd_cpl_tracker  whole     22,119  4 of 256x32
+dma_rdq      snd_dma_rdq      sub-unit  26,797  none
+===========  ===============  ========  ======  ===========
 
 The per-port units rx, sched and tracker run with ``PORT`` set to 0, and
 their port 1 instances differ only in that parameter. The per-port DMA and
@@ -122,72 +122,103 @@ instances.
 4. Results
 ==========
 
-The results were measured by ``make pnr`` with two cores per run and read by
-``syn/pnr_check.py``. Every unit ran at its full size, and none ran at
-reduced parameters. Cells are the placed standard cells without fill and
-decap cells, including the buffers that the timing repair inserted.
-Utilization is the cell and macro area over the core area. Slack is the
-worst slack in ns, and runtime is the sum of the flow's stage times. The
-runs are given in the following table.
+The results were measured by ``make pnr`` with two cores per run, several
+runs side by side, and read by ``syn/pnr_check.py``. Every unit ran at its
+full size, and none ran at reduced parameters. Cells are the placed
+standard cells without fill and decap cells, including the buffers that the
+timing repair inserted. Utilization is the cell and macro area over the core
+area. Slack is the worst slack in ns, and runtime is the sum of the flow's
+stage times. The runs with a final report are given in the following table.
 
-=============  =======  ======  ======  ======  =====  ======  ======  ======  ======  ===  ========  ======  =======
-Unit           Attempt  Cells   Macros  Core    Util   Setup   Hold    Setup   Hold    DRC  Unrouted  Result  Runtime
-                                        (mm2)   (%)    slow    slow    fast    fast                            (min)
-=============  =======  ======  ======  ======  =====  ======  ======  ======  ======  ===  ========  ======  =======
-dma_post       1         3,651       0   0.119   51.6   0.524   0.315   2.784   0.184    0         0  pass       31.1
-dma_rd         2         6,099       8   2.410   53.6   0.062  -0.142   2.647  -0.076    0         0  fail       40.4
-regs           1         9,499       0   0.382   37.4   1.290   0.381   3.098   0.194    0         0  pass       71.6
-dma_cplout     1        16,052       0   0.628   53.4   1.126   0.393   3.002   0.173    0         0  pass       75.2
-=============  =======  ======  ======  ======  =====  ======  ======  ======  ======  ===  ========  ======  =======
+===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
+Unit         Attempt  Cells   Macros  Core   Util  Setup  Hold    Setup  Hold    DRC  Unrouted  Result  Runtime
+                                      (mm2)  (%)   slow   slow    fast   fast                           (min)
+===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
+host_np      1        2,330   0       0.172  16.5  1.906  0.337   3.317  0.193   0    0         pass    25.3
+host_resp    1        2,307   0       0.065  53.8  1.998  0.305   3.371  0.174   0    0         pass    35.8
+dma_cplgen   1        3,378   0       0.221  20.6  0.716  0.275   2.826  0.187   0    0         pass    74.8
+dma_post     1        3,651   0       0.119  51.6  0.524  0.315   2.784  0.184   0    0         pass    31.1
+host_decode  2        3,871   0       0.163  23.9  1.474  0.445   4.671  0.218   0    0         pass    69.8
+cont         2        7,075   0       2.036  4.1   1.408  0.531   5.507  0.187   0    0         pass    143.8
+host_wq      1        7,601   0       0.290  53.5  1.459  0.275   3.143  0.186   0    0         pass    61.7
+regs         1        9,499   0       0.382  37.4  1.290  0.381   3.098  0.194   0    0         pass    71.6
+dma_wr       1        11,742  0       0.381  50.1  2.010  0.306   3.322  0.180   0    0         pass    148.2
+dma_cplout   1        16,052  0       0.628  53.4  1.126  0.393   3.002  0.173   0    0         pass    75.2
+dma_rd       2        6,099   8       2.410  53.6  0.062  -0.142  2.647  -0.076  0    0         fail    40.4
+===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 
-Four more runs ended without final reports, so ``syn/pnr_check.py`` fails
-them for the missing report. Their best figures are given in the following
-table, with slack from static timing of the flow's own database at the
-stage named.
+Every run of the table used the RTL of this revision for its unit. The runs
+of dma_post, regs, dma_cplout, dma_rd, host_np, host_resp and cont used the
+constraints before the register inputs of section 1 were given their own
+delay, so their configuration inputs were timed with the 4.0 ns of a logic
+port. Those constraints are stricter than the current ones on those ports
+only.
 
-=============  =======  ==============================================  ======  ======  ======  ======
-Unit           Attempt  End of the run                                  Setup   Hold    Setup   Hold
-                                                                        slow    slow    fast    fast
-=============  =======  ==============================================  ======  ======  ======  ======
-dma_rd         1        global route failed on congestion (GRT-0232)    -0.391   0.199   2.318   0.198
-host_decode    1        stopped in detailed route, 955 violations       -2.147   0.913   1.605   0.905
-cont           1        in detailed route when this table was written    1.175   0.376   5.258   0.203
-sched          1        in detailed route when this table was written   -1.115   0.214   2.040   0.203
-=============  =======  ==============================================  ======  ======  ======  ======
+The runs that ended without a final report are given in the following
+table, with the worst setup slack in ns from the flow's own report at the
+last stage that wrote one, after clock tree synthesis (CTS) or after global
+routing (GRT). ``syn/pnr_check.py`` fails each of them for the missing
+report.
 
-The dma_rd figure of attempt 1 is after clock tree synthesis, and the other
-three are after global routing. The host_decode run was stopped by hand in
-its third detailed-route iteration. The units dma_cplgen, host_np,
-host_resp, host_wq, dma_wr, rx, host_rd, host_wr, tracker and dma_rdq were
-not run.
+===========  =======  =============================================================  =====  ===========
+Unit         Attempt  End of the run                                                 Stage  Setup slack
+===========  =======  =============================================================  =====  ===========
+dma_rd       1        global routing failed on congestion (GRT-0232)                 CTS    -0.39
+dma_rd       3        in detailed routing when this table was written                GRT    -0.51
+host_decode  1        stopped in detailed routing, RTL before the request registers  GRT    -2.15
+cont         1        stopped in detailed routing, no time left                      GRT    +1.18
+rx           1        stopped in placement, no time left                             none   none
+host_rd      1        stopped in detailed routing, RTL before the entry copies       GRT    -0.63
+host_rd      2        in detailed routing when this table was written                GRT    +0.32
+sched        1        stopped in detailed routing, RTL before the early grant        GRT    -1.12
+sched        2        in detailed routing when this table was written                GRT    -0.13
+host_wr      1        stopped in global routing for the register-input delays        CTS    +0.14
+host_wr      2        in detailed routing when this table was written                GRT    +0.07
+tracker      1        stopped in global routing for the register-input delays        CTS    -0.08
+tracker      2        in detailed routing when this table was written                GRT    -0.17
+dma_rdq      1        stopped in global routing for the register-input delays        CTS    -0.75
+dma_rdq      2        in detailed routing when this table was written                GRT    -0.92
+===========  =======  =============================================================  =====  ===========
 
-The hold misses at the SRAM input pins that ``make synth`` reports before
-the clock tree are repaired at clock tree synthesis of each macro unit, and
-the hold slack in the table covers those pins.
+Attempt 2 of dma_rd placed the pins beside the cell band only and raised the
+band from 200 um to 400 um, after attempt 1 failed global routing on
+congestion near the right edge of the band. Attempt 3 repaired hold with the
+0.4 ns margin of a unit with macros, after attempt 2 had met the 0.2 ns
+margin at global routing and then lost 0.34 ns at two SRAM data pins in
+detailed routing. The stopped runs of host_rd, sched and host_decode ran
+before the RTL changes named in the table, and those of host_wr, tracker and
+dma_rdq before the register inputs got their own delay.
 
 5. Known Issues
 ===============
 
 The following misses remain. Each is given with its best figure.
 
-* host_decode missed setup by 2.147 ns at the slow corner, because the
-  window compare, the first-hit select of the window offset and the 52-bit
-  address add were in series between ports that each keep 4.0 ns. The
-  decoder now translates every window in parallel with its compare. That
-  change came after this run, and host_decode has not been laid out again.
-* sched misses setup by 1.115 ns at the slow corner on ``cpl_ready``, which
-  is a combinational function of the posted queue head, the posted credit
-  check and the arbiter. An RTL change that takes the credit check off that
-  output is proposed.
-* dma_rd meets setup by only 0.062 ns on ``stage_rd_data``, which leaves an
-  SRAM macro (6.7 ns read access at the slow corner) with no flop before the
-  port, and misses hold after routing by 0.142 ns (slow) and 0.076 ns (fast)
-  on two SRAM data pins. The hold repair after global routing met the 0.2 ns
-  margin there, so the miss comes from the detailed-route parasitics. A
-  register on the staging read data is proposed for the setup margin.
+* Seven units have no passing run: dma_rd, rx, host_rd, sched, host_wr,
+  tracker and dma_rdq. The runs of the table above that were still in
+  detailed routing had not ended when this datasheet was written, and rx was
+  not laid out.
+* dma_rdq misses setup by 0.92 ns at the slow corner after global routing on
+  ``ur_error``, which is a combinational function of the NP request header
+  input (``np_hdr``). About 4.8 ns of logic lies between an input and an
+  output that each keep 4.0 ns. A register on ``ur_error`` would take the
+  path off the port at the cost of one cycle in the error report, and it has
+  not been built.
+* dma_rd attempt 2 missed hold by 0.142 ns (slow) and 0.076 ns (fast) at two
+  SRAM data pins after detailed routing, with setup +0.062 ns on
+  ``stage_rd_data``, which leaves an SRAM macro (6.7 ns read access at the
+  slow corner) with no flop before the port. Attempt 3, with the wider hold
+  margin, shows -0.51 ns of setup after global routing on that path. A
+  register on the staging read data would give the margin, and it has not
+  been built.
+* sched (-0.13 ns) and tracker (-0.17 ns) miss setup after global routing
+  in attempt 2. In both, the hold repair put delay cells on the input paths
+  (13,393 buffers in sched and 5,773 in tracker at clock tree synthesis),
+  and those cells lie on the failing paths.
 * Every port of a unit is timed against the ideal clock edge while its flops
-  sit behind 1.2 to 1.3 ns of clock tree, so a port-to-flop budget is tighter
-  in these runs than inside the block.
-* dma_rd attempt 1 stopped in global routing on congestion near the right
-  edge of the cell band. Attempt 2 placed the pins beside the band only and
-  raised the band from 200 um to 400 um, and it routed with no violation.
+  sit behind 0.9 to 1.3 ns of clock tree. An output therefore loses the
+  clock tree latency from its 8.25 ns, and an input with its 0.5 ns minimum
+  delay needs about 1 ns of hold delay in front of every flop it reaches.
+  Inside the block the flops at both ends of such a path sit behind the
+  same tree. Port budgets taken from the timing of the whole block would
+  remove both effects, and they have not been built.
