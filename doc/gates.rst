@@ -44,15 +44,14 @@ analysis, and no SDF is annotated.
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with a 12.5 ns
 clock. The timing is taken before placement, without wire parasitics and
 with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
-sections 3 and 4 used the netlist of the RTL of commit 838bcbd. Only bound
-checkers and cover modules, which synthesis does not read, changed in rtl/
-after it. Its size is given in the following table.
+sections 3 and 4 used the netlist of the RTL of commit cdb3ccd, which is
+the RTL of this revision. Its size is given in the following table.
 
 ==========================  =============================================
 Figure                      Value
 ==========================  =============================================
-Cells, macros included      276,988
-Chip area                   9.04 mm2 (9,037,715 um2)
+Cells, macros included      281,479
+Chip area                   9.10 mm2 (9,095,329 um2)
 SRAM macros                 40 (24 of 64x32, 8 of 256x32, 8 of 512x32 bits)
 ==========================  =============================================
 
@@ -61,11 +60,11 @@ The timing of the same netlist is given in the following table.
 ==================================  ==============  ==============
 Figure                              Slow corner     Fast corner
 ==================================  ==============  ==============
-Worst setup slack                   +2.252 ns       +4.031 ns
+Worst setup slack                   +2.348 ns       +4.085 ns
 Worst hold slack before CTS         -0.799 ns       -0.353 ns
-Hold total negative slack           -827.043 ns     -385.777 ns
-Failing hold endpoints              1,449           1,492
-Failing hold endpoints at macros    1,449           1,492
+Hold total negative slack           -827.044 ns     -385.784 ns
+Failing hold endpoints              1,450           1,472
+Failing hold endpoints at macros    1,450           1,472
 ==================================  ==============  ==============
 
 Every failing hold endpoint is an input pin of an SRAM macro. The worst are
@@ -154,13 +153,13 @@ one core per run.
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     35       25   pass, 42 outputs known at 17 sample points
-Main path        29       128  pass, 1,144 cycles, 3,167 checks, seed 1
+Reset from X     161      131  pass, 42 outputs known at 17 sample points
+Main path        132      518  pass, 1,144 cycles, 3,167 checks, seed 1
 ===============  =======  ===  ====================================================
 
-Loading the netlist takes 30 to 40 seconds of each run, and the main-path
-test simulates about 8 to 10 cycles per second. The two runs took
-about 4 minutes. The SRAM monitor found no cycle that wrote and read one
+The runs shared the machine with layout runs at a load near 19, so loading
+the netlist took over two minutes of each run, and the main-path test
+simulated about 2 cycles per second. The two runs took about 16 minutes. The SRAM monitor found no cycle that wrote and read one
 line of a macro together, so no read word was set to X, and the path of the
 memory agent that resolves a beat with X in its unused lanes was not taken
 in this run.

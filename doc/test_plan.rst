@@ -260,22 +260,22 @@ trigger.
 -----------
 
 The figures of the latest run of ``make coverage`` are given in the following
-table. It ran with ``COV_JOBS=4`` on the eight-core build machine while other
-jobs kept its load near 10, passed all 158 test cases (155 top-level cases
-and the three unit testbenches) and merged their 158 data files. The run
-took 529 s from start to report.
+table. It ran in the CI run of this revision with ``COV_JOBS=4`` on the
+eight-core build machine while layout runs kept its load near 19, passed all
+163 test cases (160 top-level cases and the three unit testbenches) and
+merged their 163 data files. The run took 2,018 s from start to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
-line coverage, shipped RTL     95.4 % (555 of 582)     at least 90 %
-branch coverage, shipped RTL   99.2 % (817 of 824)     at least 90 %
-cover points hit               166 of 166              all
+line coverage, shipped RTL     95.5 % (570 of 597)     at least 90 %
+branch coverage, shipped RTL   99.4 % (843 of 848)     at least 90 %
+cover points hit               167 of 167              all
 =============================  ======================  ==============
 
-``make coverage`` prints the count of every cover point, and 18 of them are
+``make coverage`` prints the count of every cover point, and 17 of them are
 hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
-``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 13 of the
+``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 12 of the
 42 error and trigger pairs of ``snd_containment_cov``.
 
 4.2 Points not reached

@@ -93,9 +93,9 @@ unit testbenches.
 The following figures were measured on this revision. Each names the target
 that measured it. Timing after synthesis is taken before placement, without
 wire parasitics, and with the reset input left untimed because it is not yet
-buffered. The unit layouts ran on an earlier revision whose RTL differs only
-in the host read splitter, the window decode and the DMA W path, none of
-which is part of a unit that passed.
+buffered. Every unit layout with a final report ran with the RTL of this
+revision for its unit, and `doc/layout.rst` says which constraints each run
+used.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -107,42 +107,42 @@ which is part of a unit that passed.
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
 | Completion timeout, CTO 50 us and 64 us (4,000 and 5,120 cycles), four reads each | fires no earlier than programmed and at most one 80-cycle tick after | SLVERR 4,023 to 4,078 and 5,138 to 5,193 cycles after the MRd, R path included | `make test` |
 | Containment gate after detection | within 2 cycles | proved at the containment unit's outputs (`cont_gate`), asserted at the AXI pins in every simulation | `make formal`, `make test` |
-| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (555 of 582 line points) | `make coverage` |
-| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.2 % (817 of 824 branch points) | `make coverage` |
-| Cover points of the test plan hit | all | 166 of 166 | `make coverage` |
-| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 85 s | `make formal` |
+| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.5 % (570 of 597 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (843 of 848 branch points) | `make coverage` |
+| Cover points of the test plan hit | all | 167 of 167 | `make coverage` |
+| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 314 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 30, at most 2 waived | 27 killed, 1 proved, 2 waived | `make mutants` |
-| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.252 ns | `make synth` |
-| Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.031 ns | `make synth` |
-| Cells and area after synthesis, 40 SRAM macros included | none | 276,988 cells, 9.04 mm2 | `make synth` |
+| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
+| Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.085 ns | `make synth` |
+| Cells and area after synthesis, 40 SRAM macros included | none | 281,479 cells, 9.10 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,144 cycles, 3,167 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 3 of the 17 units (dma_post, regs, dma_cplout); dma_rd fails hold; 13 units have no final report, 10 of them not run | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 10 of the 17 units (host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout); dma_rd fails hold; rx not run; host_rd, sched, host_wr, tracker and dma_rdq have no final report | `make pnr` |
 
-The formal proofs of the latest `make formal` run (17 side by side, 91 s in
+The formal proofs of the latest `make formal` run (four at a time, 342 s in
 all) are given in the following table. Depth is the induction length of a
 `prove` run (a dash for PDR, which has none) and the search depth of a
 `cover` run. No proof is bounded.
 
 | Proof | Unit | Sizes | Mode | Depth | Engine | Result | Seconds |
 |---|---|---|---|---|---|---|---|
-| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
-| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 3 |
-| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 20 |
-| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 17 |
-| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 6 |
-| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 8 |
-| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 6 |
-| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 67 |
-| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 41 |
-| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 30 |
-| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 72 |
-| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 85 |
-| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 51 |
-| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 25 |
-| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 42 |
-| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 14 |
-| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 29 |
+| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 4 |
+| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 6 |
+| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 34 |
+| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 30 |
+| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 9 |
+| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 15 |
+| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 37 |
+| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 314 |
+| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 62 |
+| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 38 |
+| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 168 |
+| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 269 |
+| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 113 |
+| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 39 |
+| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 59 |
+| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 15 |
+| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 66 |
 
 The 30 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
@@ -162,14 +162,17 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); dma_post, regs and dma_cplout pass `syn/pnr_check.py`, and the other units have no passing run yet (`doc/layout.rst`) |
-| Layout of dma_rd, two attempts | hold miss | after detailed routing two SRAM data pins miss hold by 0.142 ns (slow) and 0.076 ns (fast), with setup +0.062 ns (slow) on the staging read data, which leaves the unit straight from the macro |
-| Layout of sched, one attempt | setup miss | `cpl_ready` misses setup by 1.115 ns (slow) after global routing, because the posted credit check and the arbiter lie in front of an output that the unit SDC gives a 4.0 ns output delay; the run had not ended |
-| Layout of host_decode, one attempt | setup miss | -2.147 ns (slow) after global routing on the RTL before the window translation was moved in parallel with the compare; the run was stopped in detailed routing and the current RTL has not been laid out |
-| Layout of cont, one attempt | no final report | the run was still in detailed routing; after global routing every slack was positive (+1.175 ns setup, +0.203 ns hold at the worst corners) |
-| Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,449 and 1,492 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units not yet laid out have no figure |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 10 of the 17 units pass `syn/pnr_check.py`, and dma_rd, rx, host_rd, sched, host_wr, tracker and dma_rdq have no passing run (`doc/layout.rst`, sections 4 and 5) |
+| Layout of dma_rdq, two attempts | setup miss | -0.92 ns (slow) after global routing on `ur_error`, a combinational function of the NP header input with about 4.8 ns of logic between two ports that each keep 4.0 ns; a register on `ur_error` is not built |
+| Layout of dma_rd, three attempts | hold and setup miss | attempt 2 missed hold by 0.142 ns (slow) and 0.076 ns (fast) at two SRAM data pins after detailed routing, with setup +0.062 ns on the staging read data, which leaves an SRAM macro with no flop before the port; attempt 3, with the wider hold margin, shows -0.51 ns of setup on that path after global routing; a register on the staging read data is not built |
+| Layout of sched and tracker, two attempts | setup miss | -0.13 ns and -0.17 ns (slow) after global routing, on paths that carry the hold delay cells put in front of the flops that the unit inputs reach |
+| Layout of host_rd and host_wr, two attempts | no final report | +0.32 ns and +0.07 ns setup (slow) after global routing; the runs were in detailed routing when the results were written |
+| Layout of rx | not run | the one run was stopped in placement for lack of time |
+| Unit port budgets | method limit | unit ports are timed against the ideal clock while the unit's flops sit behind 0.9 to 1.3 ns of clock tree, so outputs lose that latency and inputs need about 1 ns of hold delay; budgets from the timing of the whole block are not built |
+| Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,450 and 1,472 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units without a final report have no figure |
 | Type 1 configuration requests | test limit | no device sits below the link models, so every Type 1 request of the tests is answered UR; a successful Type 1 completion is not exercised |
 | Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data; software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
+| Proof time of `host_shipped` | thin margin | the shipped-size read-table proof took 314 s of its 330 s limit with four proofs at a time at a load of 16 to 19, and 83 s with two at a time; a slower or busier CI machine can time it out, which fails `make formal` |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`); the step to the AXI pins is checked by always-on assertions in every simulation, not proved |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
