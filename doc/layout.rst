@@ -145,14 +145,15 @@ regs         1        9,499   0       0.382  37.4  1.290  0.381   3.098  0.194  
 dma_wr       1        11,742  0       0.381  50.1  2.010  0.306   3.322  0.180   0    0         pass    148.2
 dma_cplout   1        16,052  0       0.628  53.4  1.126  0.393   3.002  0.173   0    0         pass    75.2
 dma_rd       2        6,099   8       2.410  53.6  0.062  -0.142  2.647  -0.076  0    0         fail    40.4
+dma_rd       3        6,568   8       2.410  53.9  0.098  0.403   2.567  0.174   0    0         pass    64.3
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 
 Every run of the table used the RTL of this revision for its unit. The runs
-of dma_post, regs, dma_cplout, dma_rd, host_np, host_resp and cont used the
-constraints before the register inputs of section 1 were given their own
-delay, so their configuration inputs were timed with the 4.0 ns of a logic
-port. Those constraints are stricter than the current ones on those ports
-only.
+of dma_post, regs, dma_cplout, host_np, host_resp and cont and attempt 2 of
+dma_rd used the constraints before the register inputs of section 1 were
+given their own delay, so their configuration inputs were timed with the
+4.0 ns of a logic port. Those constraints are stricter than the current ones
+on those ports only.
 
 The runs that ended without a final report are given in the following
 table, with the worst setup slack in ns from the flow's own report at the
@@ -164,7 +165,6 @@ report.
 Unit         Attempt  End of the run                                                 Stage  Setup slack
 ===========  =======  =============================================================  =====  ===========
 dma_rd       1        global routing failed on congestion (GRT-0232)                 CTS    -0.39
-dma_rd       3        in detailed routing when this table was written                GRT    -0.51
 host_decode  1        stopped in detailed routing, RTL before the request registers  GRT    -2.15
 cont         1        stopped in detailed routing, no time left                      GRT    +1.18
 rx           1        stopped in placement, no time left                             none   none
@@ -185,7 +185,7 @@ band from 200 um to 400 um, after attempt 1 failed global routing on
 congestion near the right edge of the band. Attempt 3 repaired hold with the
 0.4 ns margin of a unit with macros, after attempt 2 had met the 0.2 ns
 margin at global routing and then lost 0.34 ns at two SRAM data pins in
-detailed routing. The stopped runs of host_rd, sched and host_decode ran
+detailed routing, and it passed. The stopped runs of host_rd, sched and host_decode ran
 before the RTL changes named in the table, and those of host_wr, tracker and
 dma_rdq before the register inputs got their own delay.
 
@@ -194,22 +194,19 @@ dma_rdq before the register inputs got their own delay.
 
 The following misses remain. Each is given with its best figure.
 
-* Seven units have no passing run: dma_rd, rx, host_rd, sched, host_wr,
-  tracker and dma_rdq. The runs of the table above that were still in
-  detailed routing had not ended when this datasheet was written, and rx was
-  not laid out.
+* Six units have no passing run: rx, host_rd, sched, host_wr, tracker and
+  dma_rdq. The runs of the table above that were still in detailed routing
+  had not ended when this datasheet was written, and rx was not laid out.
 * dma_rdq misses setup by 0.92 ns at the slow corner after global routing on
   ``ur_error``, which is a combinational function of the NP request header
   input (``np_hdr``). About 4.8 ns of logic lies between an input and an
   output that each keep 4.0 ns. A register on ``ur_error`` would take the
   path off the port at the cost of one cycle in the error report, and it has
   not been built.
-* dma_rd attempt 2 missed hold by 0.142 ns (slow) and 0.076 ns (fast) at two
-  SRAM data pins after detailed routing, with setup +0.062 ns on
+* dma_rd passes in attempt 3 with setup +0.098 ns at the slow corner on
   ``stage_rd_data``, which leaves an SRAM macro (6.7 ns read access at the
-  slow corner) with no flop before the port. Attempt 3, with the wider hold
-  margin, shows -0.51 ns of setup after global routing on that path. A
-  register on the staging read data would give the margin, and it has not
+  slow corner) with no flop before the port. The margin is narrow, and a
+  register on the staging read data would widen it. That register has not
   been built.
 * sched (-0.13 ns) and tracker (-0.17 ns) miss setup after global routing
   in attempt 2. In both, the hold repair put delay cells on the input paths

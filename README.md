@@ -82,8 +82,11 @@ Debian, the Python packages with `make setup`), checks the tools, and runs
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants`, printing the wall time of each. `make synth`, `make gates`,
 `make pnr` and `make model` run outside CI. The latest `.ci/run` on a clean
-checkout took 21 minutes on 8 cores with other jobs running (load about 12),
-against an aim of half an hour. The top-level suite runs one
+checkout passed in 104 minutes on 8 cores with `SND_JOBS=4`, `COV_JOBS=4`,
+`FORMAL_JOBS=4` and `MUT_JOBS=3`, while layout runs kept the load near 19
+(lint 62 s, elab 35 s, test 1,911 s, coverage 2,018 s, formal 343 s,
+mutants 1,831 s). The aim is half an hour, and the run of the previous
+revision with the default parallelism at a load near 12 took 21 minutes. The top-level suite runs one
 simulation per core, or `SND_JOBS` at once. `make mutants` runs one mutant
 per two cores (`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
 unit testbenches.
@@ -111,13 +114,13 @@ used.
 | Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (843 of 848 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 167 of 167 | `make coverage` |
 | Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 314 s | `make formal` |
-| Deliberate test bugs killed, proved equivalent or waived | all 30, at most 2 waived | 27 killed, 1 proved, 2 waived | `make mutants` |
+| Deliberate test bugs killed, proved equivalent or waived | all 30, at most 2 waived | 28 killed, 1 proved, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.085 ns | `make synth` |
 | Cells and area after synthesis, 40 SRAM macros included | none | 281,479 cells, 9.10 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,144 cycles, 3,167 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 10 of the 17 units (host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout); dma_rd fails hold; rx not run; host_rd, sched, host_wr, tracker and dma_rdq have no final report | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 11 of the 17 units (dma_rd, host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout); rx not run; host_rd, sched, host_wr, tracker and dma_rdq have no final report | `make pnr` |
 
 The formal proofs of the latest `make formal` run (four at a time, 342 s in
 all) are given in the following table. Depth is the induction length of a
@@ -146,14 +149,12 @@ all) are given in the following table. Depth is the induction length of a
 
 The 30 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
-product. In the latest full `make mutants` run 27 were killed by the test
-that each row names, m14 was proved equivalent by k-induction on a miter
-(`dv/mutants/prove.sh`), and m01 and m25 were waived. Row m01 has since left
-the table, because the read-table branch it changed was removed. Its
-replacement m31 was drawn from the host unit's control lines and killed by
-the cycle watchdog of its named test, in a run of m31 and m02 alone in which
-m02 was also killed. m25 is the one waived row, with the reason given in the
-row.
+product. In the latest `make mutants` run 28 were killed by the test that
+each row names (three of them by its cycle watchdog), m14 was proved
+equivalent by k-induction on a miter (`dv/mutants/prove.sh`), and m25 is
+waived with the reason given in its row. Row m01 left the table when the
+read-table branch that it changed was removed, and m31 was drawn in its
+place from the host unit's control lines.
 
 ## Known issues
 
@@ -162,9 +163,9 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 10 of the 17 units pass `syn/pnr_check.py`, and dma_rd, rx, host_rd, sched, host_wr, tracker and dma_rdq have no passing run (`doc/layout.rst`, sections 4 and 5) |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 11 of the 17 units pass `syn/pnr_check.py`, and rx, host_rd, sched, host_wr, tracker and dma_rdq have no passing run (`doc/layout.rst`, sections 4 and 5) |
 | Layout of dma_rdq, two attempts | setup miss | -0.92 ns (slow) after global routing on `ur_error`, a combinational function of the NP header input with about 4.8 ns of logic between two ports that each keep 4.0 ns; a register on `ur_error` is not built |
-| Layout of dma_rd, three attempts | hold and setup miss | attempt 2 missed hold by 0.142 ns (slow) and 0.076 ns (fast) at two SRAM data pins after detailed routing, with setup +0.062 ns on the staging read data, which leaves an SRAM macro with no flop before the port; attempt 3, with the wider hold margin, shows -0.51 ns of setup on that path after global routing; a register on the staging read data is not built |
+| Layout of dma_rd, three attempts | narrow margin | attempt 3 passes with setup +0.098 ns (slow) on the staging read data, which leaves an SRAM macro with no flop before the port; attempt 2 missed hold at two SRAM data pins by 0.142 ns before the macro units repaired hold with a 0.4 ns margin; a register on the staging read data is not built |
 | Layout of sched and tracker, two attempts | setup miss | -0.13 ns and -0.17 ns (slow) after global routing, on paths that carry the hold delay cells put in front of the flops that the unit inputs reach |
 | Layout of host_rd and host_wr, two attempts | no final report | +0.32 ns and +0.07 ns setup (slow) after global routing; the runs were in detailed routing when the results were written |
 | Layout of rx | not run | the one run was stopped in placement for lack of time |
@@ -172,6 +173,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,450 and 1,472 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units without a final report have no figure |
 | Type 1 configuration requests | test limit | no device sits below the link models, so every Type 1 request of the tests is answered UR; a successful Type 1 completion is not exercised |
 | Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data; software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
+| CI wall time | not measured without load | the aim is half an hour for `.ci/run`; the latest run took 104 minutes with reduced parallelism while layout runs kept the load near 19, and no run of this revision on an idle machine was made |
 | Proof time of `host_shipped` | thin margin | the shipped-size read-table proof took 314 s of its 330 s limit with four proofs at a time at a load of 16 to 19, and 83 s with two at a time; a slower or busier CI machine can time it out, which fails `make formal` |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`); the step to the AXI pins is checked by always-on assertions in every simulation, not proved |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
