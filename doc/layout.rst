@@ -173,21 +173,22 @@ host_rd      2        in detailed routing when this table was written           
 sched        1        stopped in detailed routing, RTL before the early grant        GRT    -1.12
 sched        2        in detailed routing when this table was written                GRT    -0.13
 host_wr      1        stopped in global routing for the register-input delays        CTS    +0.14
-host_wr      2        in detailed routing when this table was written                GRT    +0.07
+host_wr      2        stopped in detailed routing at the 200-minute run limit        GRT    +0.07
 tracker      1        stopped in global routing for the register-input delays        CTS    -0.08
 tracker      2        in detailed routing when this table was written                GRT    -0.17
 dma_rdq      1        stopped in global routing for the register-input delays        CTS    -0.75
-dma_rdq      2        in detailed routing when this table was written                GRT    -0.92
+dma_rdq      2        stopped in detailed routing at the 200-minute run limit        GRT    -0.92
 ===========  =======  =============================================================  =====  ===========
 
 Attempt 2 of dma_rd placed the pins beside the cell band only and raised the
 band from 200 um to 400 um, after attempt 1 failed global routing on
 congestion near the right edge of the band. Attempt 3 repaired hold with the
-0.4 ns margin of a unit with macros, after attempt 2 had met the 0.2 ns
-margin at global routing and then lost 0.34 ns at two SRAM data pins in
-detailed routing, and it passed. The stopped runs of host_rd, sched and host_decode ran
-before the RTL changes named in the table, and those of host_wr, tracker and
-dma_rdq before the register inputs got their own delay.
+0.4 ns margin of a unit with macros and passed, after attempt 2 had met the
+0.2 ns margin at global routing and then lost 0.34 ns at two SRAM data pins
+in detailed routing. Attempt 1 of host_rd, sched and host_decode ran before
+the RTL changes named in the table, and attempt 1 of host_wr, tracker and
+dma_rdq before the register inputs got their own delay. Each run was given
+200 minutes.
 
 5. Known Issues
 ===============
@@ -195,8 +196,9 @@ dma_rdq before the register inputs got their own delay.
 The following misses remain. Each is given with its best figure.
 
 * Six units have no passing run: rx, host_rd, sched, host_wr, tracker and
-  dma_rdq. The runs of the table above that were still in detailed routing
-  had not ended when this datasheet was written, and rx was not laid out.
+  dma_rdq. The host_wr and dma_rdq runs reached the 200-minute limit of a
+  run in detailed routing, the host_rd, sched and tracker runs had not ended
+  when this datasheet was written, and rx was not laid out.
 * dma_rdq misses setup by 0.92 ns at the slow corner after global routing on
   ``ur_error``, which is a combinational function of the NP request header
   input (``np_hdr``). About 4.8 ns of logic lies between an input and an

@@ -164,10 +164,10 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Item | Kind | Reason and best figure |
 |---|---|---|
 | `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 11 of the 17 units pass `syn/pnr_check.py`, and rx, host_rd, sched, host_wr, tracker and dma_rdq have no passing run (`doc/layout.rst`, sections 4 and 5) |
-| Layout of dma_rdq, two attempts | setup miss | -0.92 ns (slow) after global routing on `ur_error`, a combinational function of the NP header input with about 4.8 ns of logic between two ports that each keep 4.0 ns; a register on `ur_error` is not built |
+| Layout of dma_rdq, two attempts | setup miss | -0.92 ns (slow) after global routing on `ur_error` (the run then reached the 200-minute limit in detailed routing), a combinational function of the NP header input with about 4.8 ns of logic between two ports that each keep 4.0 ns; a register on `ur_error` is not built |
 | Layout of dma_rd, three attempts | narrow margin | attempt 3 passes with setup +0.098 ns (slow) on the staging read data, which leaves an SRAM macro with no flop before the port; attempt 2 missed hold at two SRAM data pins by 0.142 ns before the macro units repaired hold with a 0.4 ns margin; a register on the staging read data is not built |
 | Layout of sched and tracker, two attempts | setup miss | -0.13 ns and -0.17 ns (slow) after global routing, on paths that carry the hold delay cells put in front of the flops that the unit inputs reach |
-| Layout of host_rd and host_wr, two attempts | no final report | +0.32 ns and +0.07 ns setup (slow) after global routing; the runs were in detailed routing when the results were written |
+| Layout of host_rd and host_wr, two attempts | no final report | +0.32 ns and +0.07 ns setup (slow) after global routing; host_wr reached the 200-minute limit of a run in detailed routing, and host_rd was still in detailed routing when the results were written |
 | Layout of rx | not run | the one run was stopped in placement for lack of time |
 | Unit port budgets | method limit | unit ports are timed against the ideal clock while the unit's flops sit behind 0.9 to 1.3 ns of clock tree, so outputs lose that latency and inputs need about 1 ns of hold delay; budgets from the timing of the whole block are not built |
 | Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,450 and 1,472 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units without a final report have no figure |
