@@ -15,8 +15,8 @@ UNIT    ?= regs
 # bridge and the host bridge run as their sub-modules.
 UNIT_regs         = snd_pnr_regs
 UNIT_cont         = snd_pnr_cont
-UNIT_sched        = snd_pnr_sched   RM_IHPSG13_2P_64x32_c2          4 740
-UNIT_tracker      = snd_pnr_tracker RM_IHPSG13_2P_256x32_c2_bm_bist 4 560
+UNIT_sched        = snd_pnr_sched   RM_IHPSG13_2P_64x32_c2          4 800
+UNIT_tracker      = snd_pnr_tracker RM_IHPSG13_2P_256x32_c2_bm_bist 4 640
 UNIT_rx           = snd_pnr_rx      RM_IHPSG13_2P_64x32_c2          8 600
 UNIT_rx_post_buf  = snd_pnr_rx_post_buf RM_IHPSG13_2P_64x32_c2      8 200
 UNIT_ds_pq        = snd_pnr_ds_pq   RM_IHPSG13_2P_64x32_c2          4 200
@@ -121,6 +121,11 @@ ifneq ($(PNR_MACRO),)
 endif
 
 export MACRO_PLACE_HALO = 20 20
+
+# -----------------------------------------------------------------------------
+# Global routing
+# -----------------------------------------------------------------------------
+export FASTROUTE_TCL = $(PNR_DIR)/fastroute.tcl
 
 # -----------------------------------------------------------------------------
 # Timing repair
