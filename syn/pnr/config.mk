@@ -33,19 +33,21 @@ UNIT_host_np      = snd_host_np
 UNIT_host_wr      = snd_host_wr
 UNIT_host_resp    = snd_host_resp
 
-# Inputs wired straight to a flop of their source: configuration fields of
-# the register file, its timer tick, and the retired-write count of the
-# posted-write path
+# Inputs wired straight to a flop of their source, or through one gate:
+# configuration fields of the register file, its timer tick, the
+# retired-write count of the posted-write path, the flush of the
+# containment unit, and the request and completion headers of the receive
+# checker
 REGIN_WRAPPER       = cfg_port* cfg_glb* cfg_tick
 REGIN_regs          =
 REGIN_cont          = $(REGIN_WRAPPER)
 REGIN_sched         = $(REGIN_WRAPPER)
-REGIN_tracker       = $(REGIN_WRAPPER) fence_retired*
+REGIN_tracker       = $(REGIN_WRAPPER) fence_retired* ctl_flush rxc_sop rxc_hdr*
 REGIN_rx            = $(REGIN_WRAPPER)
 REGIN_rx_post_buf   =
 REGIN_ds_pq         =
 REGIN_dma_post      = db_enable db_base* db_limit*
-REGIN_dma_rdq       = mps rcb req_id* db_enable db_base* db_limit*
+REGIN_dma_rdq       = mps rcb req_id* db_enable db_base* db_limit* np_valid np_hdr*
 REGIN_host_decode   = port_cfg* ecam_enable ecam_base*
 REGIN_host_rd       = resp_ones mrrs* crs_retry* tick
 REGIN_host_wq       = resp_ones crs_retry* tick
