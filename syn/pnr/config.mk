@@ -133,6 +133,9 @@ export FASTROUTE_TCL = $(PNR_DIR)/fastroute.tcl
 # Timing repair
 # -----------------------------------------------------------------------------
 export TNS_END_PERCENT       = 100
+# Setup is repaired to 0.3 ns above zero, because the slack after global
+# routing came out up to 0.3 ns below the estimate after placement.
+export SETUP_SLACK_MARGIN    = 0.3
 export PRE_CTS_TCL           = $(PNR_DIR)/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(PNR_DIR)/repair.tcl
 
