@@ -105,10 +105,8 @@ ifneq ($(PNR_MACRO),)
   export PRE_FLOORPLAN_TCL =
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
   export TAPCELL_TCL      = $(PNR_DIR)/tapcell.tcl
-  # The routed hold slack at the macro data pins came out up to 0.34 ns
-  # below the estimate after global routing, so units with macros repair
-  # hold with a wider margin.
-  export HOLD_SLACK_MARGIN = 0.4
+  # Extra hold margin of the repair at the macro pins only (repair.tcl)
+  export PNR_MACRO_HOLD_MARGIN = 0.2
   PNR_BAND_EDGES         := $(shell echo $(PNR_MACRO_SIZE) | awk '{ \
                               low = $(CORE_MARGIN) + $(PNR_MACRO_INSET) + $$2; \
                               printf "%d %d %d", low, low + $(PNR_BAND) + 1, \
