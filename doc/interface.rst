@@ -1,6 +1,6 @@
-=========================================
+=====================================
 Sanderling-RC Interface Specification
-=========================================
+=====================================
 
 1. Overview
 ===========
@@ -680,11 +680,12 @@ beats of the contained port not yet presented carry no strobe.
 
 A contained port drops every further RX TLP and returns its credits, raises
 ``link_disable``, and ends every outstanding tag. Completions for device
-reads of the port that have not started on TX are discarded. Every outstanding host
-request to the port is then answered once with the contained response
-(section 4.1). Queued non-posted requests and queued posted writes are
-discarded. BRESPs and read data of the port still outstanding on the memory
-port are taken and dropped, and their IDs and slots stay busy until then.
+reads of the port that have not started on TX are discarded. Every
+outstanding host request to the port is then answered once with the
+contained response (section 4.1). Queued non-posted requests and queued
+posted writes are discarded. BRESPs and read data of the port still
+outstanding on the memory port are taken and dropped, and their IDs and
+slots stay busy until then.
 
 9.3 Port states
 ---------------
@@ -710,8 +711,9 @@ written in any other state is ignored. An error of the trigger's classes on
 a port that is down or draining makes it contained.
 
 The port comes up one cycle after ``dl_up`` is high while ``link_disable`` is
-low, whichever of the two changed last. Coming up means the state becomes NORMAL, the credits start again from their initial
-values (section 3.2), RX ``ready`` rises and TX may send. A link model may
+low, whichever of the two changed last. Coming up means the state becomes
+NORMAL, the credits start again from their initial values (section 3.2), RX
+``ready`` rises and TX may send. A link model may
 raise ``dl_up`` again while ``link_disable`` is still high, for example a link
 that retrains before software releases the port. That rise neither ends the
 hold-down nor brings the port up, and RX ``ready`` stays low. When
@@ -741,10 +743,10 @@ The registers are 32 bits wide at byte offsets in a 4 KB space. PREADY is
 high in every access phase, so every access takes two cycles, and it is low
 while ``rst_n`` is low. An access to an unmapped or unaligned address is
 answered with PSLVERR. A write honours PSTRB per byte, and the write-one
-actions of LINK_CTRL and LOG_CTRL need PSTRB[0]. A write to a read-only register is
-ignored. Reserved bits read 0. A mode write takes effect for TLPs formed after
-it, and software changes MPS, MRRS and RCB only while the port's IDLE bit is
-set.
+actions of LINK_CTRL and LOG_CTRL need PSTRB[0]. A write to a read-only
+register is ignored. Reserved bits read 0. A mode write takes effect for
+TLPs formed after it, and software changes MPS, MRRS and RCB only while the
+port's IDLE bit is set.
 
 10.2 Global registers
 ---------------------
@@ -816,10 +818,11 @@ valid and ready output is low, no port accepts a transfer, and PREADY is
 low. Outstanding AXI transactions are abandoned, so the system resets its
 interconnect together with the block. Because the link model keeps its own
 state, ``rst_n`` also acts as a link down of both ports. ``link_disable``
-comes out of reset high, and the PCIe ports come up as described in section
-9.3. The host and register ports accept transfers in the first cycle after
-``rst_n`` rises, and a host request to a port that is not yet up is answered
-at once with the contained response of that port (SLVERR after reset).
+comes out of reset high, and the PCIe ports come up as described in
+section 9.3. The host and register ports accept transfers in the first cycle
+after ``rst_n`` rises, and a host request to a port that is not yet up is
+answered at once with the contained response of that port (SLVERR after
+reset).
 
 RX ``ready`` is high while the port is up, which is from the cycle in which
 it comes up (section 9.3) until ``dl_up`` falls or the block is reset. A
