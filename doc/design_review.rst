@@ -1,14 +1,14 @@
-==============================
+===========================
 Sanderling-RC Design Review
-==============================
+===========================
 
 1. Method
 =========
 
-The architecture was reviewed before design work by readers who had no part
-in it and were given only the requirements and the architecture. Each
-finding below is a concrete failing case worked through the plan, and the
-architecture was changed for every one. A second reading of the plan and the
+Before design work the architecture was reviewed independently, from the
+requirements and the architecture only. Each finding below is a concrete
+failing case worked through it step by step, and the architecture was
+changed for every one. A second reading of the architecture and the
 requirements gave findings DR-15 to DR-20, which were settled in the
 specification before the affected units were written. A review of the RTL
 against the SRAM macros, the specification text and power-up state gave
@@ -235,5 +235,7 @@ finding, and its state in the latest run of ``make test``.
        value.
      - ``test_review_cases.status_after_reset``, which failed before the fix
        with random and all-ones power-up state and after every reset; passes
-       in ``make test``. The top-level suite run with ``SND_RAND_RESET`` at 0,
-       1 and 2 passes 111 of 111 at each value.
+       in ``make test``, which runs every case from random power-up state
+       (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite of
+       that revision (111 cases) passed with ``SND_RAND_RESET`` at 0, 1 and
+       2. The 160 cases of this revision run at 2 only.
