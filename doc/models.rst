@@ -1,6 +1,6 @@
-=====================================
+=============================
 Sanderling-RC Protocol Models
-=====================================
+=============================
 
 1. Models
 =========
@@ -291,9 +291,9 @@ after 88 million states. It was cut down to the sizes of section 2.2.
 6.1 Found
 ---------
 
-Each model was also run with the alternatives that the plan leaves open. Two
-of them fail in the pipeline model, and the counterexamples are given in the
-following table.
+Each model was also run with the alternatives that the architecture left
+open. Two of them fail in the pipeline model, and the counterexamples are
+given in the following table.
 
 =====  =================================  ==================================
 ID     Alternative                        Counterexample
@@ -461,9 +461,9 @@ No.  Choice
      beat, which is the latest visibility AXI allows.
 17   A device answers only requests it has received, and a late completion
      of an expired request arrives before the quarantine ends (MC-2).
-18   The flush hold of the interface specification (section 8.3) cannot be reached in the
-     models, because a flushed value is only reallocated after a relink, and
-     a relink ends the RX TLP in progress. It is kept.
+18   The flush hold of the interface specification (section 8.3) cannot be
+     reached in the models, because a flushed value is only reallocated
+     after a relink, and a relink ends the RX TLP in progress. It is kept.
 19   Configuration completions are not modelled, so matching them by
      requester ID and tag alone is not checked here.
 ===  ========================================================================
