@@ -1,6 +1,6 @@
-=====================================
+===========================
 Sanderling-RC Formal Proofs
-=====================================
+===========================
 
 1. Proofs
 =========
@@ -9,13 +9,15 @@ SymbiYosys proves the block invariants that simulation reaches least often:
 posted ordering in the downstream scheduler, tag ownership in the completion
 tracker, ownership of the host read table and of the DMA staging slots,
 credit limits in both directions, and the containment gate at the
-containment unit's outputs. Each proof reads one unit, its bound checker and
-a harness from ``formal/`` with ``read_slang -D FORMAL``. The harness instantiates the unit with its
-interfaces, drives every input freely, constrains the environment with
-``assume`` as the interface specification describes it, and holds the
-immediate assertions together with any auxiliary state they need. Harnesses
-reach internal signals by hierarchical reference, so that induction can be
-strengthened without touching the RTL.
+containment unit's outputs. Each proof reads its unit (two units for the DMA
+proofs) and a harness from ``formal/`` with ``read_slang -D FORMAL``, and
+also the unit's bound checker in the scheduler, tracker and receive proofs
+and in ``cont_gate``. The harness instantiates the unit with its interfaces,
+drives every input freely, constrains the environment with ``assume`` as the
+interface specification describes it, and holds the immediate assertions
+together with any auxiliary state they need. Harnesses reach internal
+signals by hierarchical reference, so that induction can be strengthened
+without touching the RTL.
 
 The downstream scheduler and the receive checker take their queue sizes as
 parameters whose defaults are the package values. Their harnesses set them
@@ -24,8 +26,8 @@ proof, which runs at the shipped sizes (sections 3.1 and 3.3). The
 completion tracker, the host read table and the device read queue also take
 their sizes as parameters with the package values as defaults, and their
 harnesses set them small so that every pool fills, drains and wraps inside
-the proof. The host and DMA proofs run at the shipped sizes as well
-(sections 3.2, 3.5 and 3.6). The containment unit is proved at the package
+the proof (sections 3.2, 3.5 and 3.6). The host and DMA proofs run at the
+shipped sizes as well. The containment unit is proved at the package
 size. Every proof closes by induction or by PDR, so none is bounded. Only the
 cover runs have a depth, and section 3 gives the step at which each of their
 cover points is reached.
@@ -34,15 +36,15 @@ cover points is reached.
 ``build/formal/`` with a limit of 330 seconds each (``FORMAL_ONLY`` selects
 proofs by name). The proofs run side by side, as many at once as the machine
 has cores or as ``FORMAL_JOBS`` gives, each single-threaded in its own
-folder. When all have ended it prints one line per proof (name, mode, engine, depth,
-result, seconds), then ``N passed, M failed`` with the total time. The depth
-is the induction length for ``prove`` (a dash for ``abc pdr``), the bound
-for ``bmc`` and the search depth for ``cover``. A proof passes only when sby
-reports PASS and exits with zero. A failure, an undecided induction, an
-error, a missing status, a time-out or a missing tool fails the run. A
-failing line shows ``cex@S`` in place of the depth, with S the step of the
-first failing assertion. A cover run passes when every cover statement of
-its harness is reached within its depth.
+folder. When all have ended it prints one line per proof (name, mode,
+engine, depth, result, seconds), then ``N passed, M failed`` with the total
+time. The depth is the induction length for ``prove`` (a dash for
+``abc pdr``), the bound for ``bmc`` and the search depth for ``cover``. A
+proof passes only when sby reports PASS and exits with zero. A failure, an
+undecided induction, an error, a missing status, a time-out or a missing
+tool fails the run. A failing line shows ``cex@S`` in place of the depth,
+with S the step of the first failing assertion. A cover run passes when
+every cover statement of its harness is reached within its depth.
 
 Two engines are used: ``abc pdr`` and ``smtbmc bitwuzla``. Yices is not
 used, because the installed Yices 2.7.0 returned a wrong model for the
@@ -363,9 +365,10 @@ across a detection, so that AW, AR and MSI transfers of the port are waiting
 when its gate rises. Each of these assertions was seen to fail once against
 deliberate faults in a scratch copy, in which the gate was left out of the
 AW, AR, W strobe and MSI paths and out of the R response kind, in cases of
-the same kind. The same cases passed on the unchanged design. In addition, the containment tests of ``make test-top``
-check every output of the contained port at the pins from cycle d+2, with d
-estimated from the rise of ``irq_err``.
+the same kind. The same cases passed on the unchanged design. In addition,
+the containment tests of ``make test-top`` check every output of the
+contained port at the pins from cycle d+2, with d estimated from the rise of
+``irq_err``.
 
 The 128-cycle answer of section 9.4 is not proved either. It is checked in
 every simulation by ``a_contained_answered`` in the top-level checker. The
@@ -492,13 +495,13 @@ tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove
 The run ended with 17 passed and 0 failed in 342 s. No proof is bounded.
 Every ``prove`` run closed by induction or by PDR, and every cover run
 reached all of its cover points, at the steps given in section 3 for each
-harness. The cover runs write no trace files (``vcd off`` for the tracker,
-host and DMA harnesses), which keeps them short. The read-table proofs of this
-revision tie the registered copies of the issue and head entries to the
-table, and ``host_shipped`` at the shipped size took 314 s in this run,
-16 s inside the limit of 330 s. The same proof took 83 s with two proofs at
-a time, and ``sched_chk`` took 126 s with four at a time under the same
-load, so the margin depends on the load of the machine.
+harness. The cover runs of the tracker, host and DMA harnesses write no
+trace files (``vcd off``), which keeps them short. The read-table proofs of
+this revision tie the registered copies of the issue and head entries to the
+table, and ``host_shipped`` at the shipped size took 314 s in this run, 16 s
+inside the limit of 330 s. The same proof took 83 s with two proofs at a
+time, and ``sched_chk`` took 126 s with four at a time under the same load,
+so the margin depends on the load of the machine.
 
 5.2 Counterexamples
 -------------------
