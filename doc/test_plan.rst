@@ -1,6 +1,6 @@
-=================================
+=======================
 Sanderling-RC Test Plan
-=================================
+=======================
 
 1. Verification Environment
 ===========================
@@ -18,10 +18,10 @@ the concurrent assertions and are compiled into every simulation. The cover
 modules (``rtl/snd_rc_cov.f``), one per unit and named ``snd_<unit>_cov``,
 hold the cover properties of section 3 and are compiled into the coverage
 build of section 2.1 and into ``make lint``. Both are bound to the unit's top
-module and read its internal signals, so the shipped RTL carries neither. The cover
-properties use only boolean expressions, ``##1`` and counters kept inside
-the cover module, because Verilator does not check the sequence operators
-``or``, ``within`` and ``[->N]``.
+module and read its internal signals, so the shipped RTL carries neither. The
+cover properties use only boolean expressions, ``##1`` and counters kept
+inside the cover module, because Verilator does not check the sequence
+operators ``or``, ``within`` and ``[->N]``.
 
 2. Coverage Measurement
 =======================
@@ -74,7 +74,8 @@ Figure                         Target
 line coverage, shipped RTL     at least 90 %
 branch coverage, shipped RTL   at least 90 %
 cover points of section 3      every point hit at least once
-data files                     one per passing top-level case and unit test
+data files                     one per passing top-level case and unit
+                               testbench
 =============================  ==============================================
 
 ``make coverage`` prints the figures per source file and in total, every cover
