@@ -1,6 +1,6 @@
-=====================================
+===================================
 Sanderling-RC Gate-Level Simulation
-=====================================
+===================================
 
 1. Netlist and Models
 =====================
@@ -159,10 +159,10 @@ Main path        132      518  pass, 1,144 cycles, 3,167 checks, seed 1
 
 The runs shared the machine with layout runs at a load near 19, so loading
 the netlist took over two minutes of each run, and the main-path test
-simulated about 2 cycles per second. The two runs took about 16 minutes. The SRAM monitor found no cycle that wrote and read one
-line of a macro together, so no read word was set to X, and the path of the
-memory agent that resolves a beat with X in its unused lanes was not taken
-in this run.
+simulated about 2 cycles per second. The two runs took about 16 minutes.
+The SRAM monitor found no cycle that wrote and read one line of a macro
+together, so no read word was set to X, and the path of the memory agent
+that resolves a beat with X in its unused lanes was not taken in this run.
 
 The runs cover the synthesized netlist only. The routed netlist, delays,
 other seeds and reset with traffic running are not simulated at gate level.
