@@ -1,34 +1,57 @@
-=====================================
+==========================
 Sanderling-RC Unit Layouts
-=====================================
+==========================
 
 1. Layout Flow
 ==============
 
-The synthesized block has about 274,000 cells and 40 SRAM macros, which is
-more than one layout run of the OpenROAD flow can take here, so ``make pnr``
-takes the block through the stock flow unit by unit. Every unit runs from
-one configuration (``syn/pnr/config.mk``, which includes the synthesis
-configuration) and the synthesis constraints (``syn/snd_rc.sdc``). These
-give an 80 MHz clock, separate minimum and maximum delays on every input and
-output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with
-a hold margin of 0.2 ns, or 0.4 ns in a unit with SRAM macros, because
-the routed hold slack at the macro data pins came out up to 0.34 ns below
-the estimate after global routing. A logic port gets 4.0 ns of maximum delay and
-0.5 ns of minimum delay. An input wired straight to a flop of its source
-(the configuration fields and timer tick of the register file, and the
-retired-write count of the posted-write path, listed per unit in the
-configuration) gets a maximum input delay of 1.5 ns, the delay of a register
-output and a wire across the die. The make variable ``UNIT`` selects one unit.
-Without it, every unit runs, smallest first, and ``syn/pnr_check.py`` checks
-the reports.
+The synthesized block has 281,479 cells and 40 SRAM macros (``make synth``),
+which is more than one layout run of the OpenROAD flow can take here, so
+``make pnr`` takes the block through the stock flow unit by unit. Every unit
+runs from one configuration (``syn/pnr/config.mk``, which includes the
+synthesis configuration) and the synthesis constraints (``syn/snd_rc.sdc``).
+These give an 80 MHz clock, separate minimum and maximum delays on every
+input and output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
+corners. A logic port gets 4.0 ns of maximum delay and 0.5 ns of minimum
+delay. An input wired straight to a flop of its source, or through one gate,
+gets a maximum input delay of 1.5 ns, the delay of a register output and a
+wire across the die. These register inputs are listed per unit in the
+configuration. They are the configuration fields and timer tick of the
+register file, the retired-write count of the posted-write path, the flush
+of the containment unit, and the request and completion headers of the
+receive checker. The make variable ``UNIT`` selects one unit. Without it,
+every unit runs, smallest first, and ``syn/pnr_check.py`` checks the
+reports.
 
 Each run takes its unit through synthesis, floorplan, placement, clock tree
 synthesis, global and detailed routing and the final report, with the
 flow's own timing repair after placement, after the clock tree and after
-global routing. The repair may insert as many buffers as the unit has
-instances, because every SRAM input pin carries the macro's hold
-requirement.
+global routing. The repair settings are given in the following table.
+
+==============================  ===========================================
+Setting                         Value
+==============================  ===========================================
+Setup margin                    0.3 ns
+Hold margin                     0.2 ns
+Extra hold margin, macro pins   0.2 ns (units with SRAM macros)
+Buffers the repair may insert   as many as the unit has instances
+Global routing capacity held    Metal2 50 %, Metal3 35 %, Metal4 and
+                                Metal5 20 %
+==============================  ===========================================
+
+Setup is repaired to 0.3 ns above zero, because the slack after global
+routing came out up to 0.3 ns below the estimate after placement. The routed
+hold slack at the macro data pins came out up to 0.34 ns below the estimate
+after global routing, so the repair raises the hold uncertainty at the macro
+clock pins by 0.2 ns and restores it afterwards (``syn/pnr/repair.tcl``).
+Every other endpoint keeps the 0.2 ns margin, so the delay cells in front of
+the flops stay as short as the constraints allow. The repair may insert as
+many buffers as the unit has instances, because every SRAM input pin carries
+the macro's hold requirement. Global routing keeps part of Metal2 and Metal3
+free for the pin access of the standard cells (``syn/pnr/fastroute.tcl``),
+so the long nets move up to Metal4 and Metal5. With the platform's 5 % on
+every layer, the routes stayed almost entirely on Metal2 and Metal3 and
+detailed routing began with up to 27,600 spacing violations and shorts.
 
 Units with interface ports run inside a wrapper under ``syn/pnr/`` that
 instantiates the interfaces and the unit and brings every interface signal
@@ -80,7 +103,7 @@ cross and join to the TopMetal1 stripes of the core grid. ``VDD!`` and
 3. Units
 ========
 
-Every unit of the block is below 40,000 cells, so every unit runs whole at
+Every unit that is laid out is below 40,000 cells, so each runs whole at
 its full parameters and none runs at reduced sizes. The host bridge (about
 76,000 cells) and the upstream DMA bridge (about 88,000 cells) are past that
 limit and run as their sub-units, each with its own ports as the layout

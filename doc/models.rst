@@ -276,8 +276,8 @@ they vary from run to run.
 =========  ==========  ============  =======  ========  ======================
 Model      States      Rules fired   Time     Result    Covers
 =========  ==========  ============  =======  ========  ======================
-snd_msg    5,414,608   34,831,374    91 s     no error  16 of 16 hit
-snd_tag    37,628      511,776       38 s     no error  9 of 9 hit
+snd_msg    5,414,608   34,831,374    129 s    no error  14 of 14 hit
+snd_tag    37,628      511,776       49 s     no error  9 of 9 hit
 =========  ==========  ============  =======  ========  ======================
 
 An earlier message model, with three posted TLPs, MSI and INTx as separate
