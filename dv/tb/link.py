@@ -286,6 +286,8 @@ class LinkModel:
         if self.rx_current is not None:
             self.rx_current.dropped = True
             self.lost.append(self.rx_current)
+        for item in self.rx_queue:
+            item.dropped = True
         self.lost.extend(self.rx_queue)
         self.rx_queue.clear()
         self.rx_current = None

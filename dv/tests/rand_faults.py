@@ -185,8 +185,8 @@ class Faults:
         tlp = make_mwr(address, self.rng.randbytes(32), self.traffic._rid(port), ep=True)
 
         async def inject():
-            env.links[port].send(tlp)
-            await self.wait_for(env.links[port].idle, 3000, "poisoned write taken")
+            item = env.links[port].send(tlp)
+            await self.wait_for(lambda: item.eop_cycle is not None or item.dropped, 3000, "poisoned write taken")
 
         await self.fault(port, cfg.ERR_POISON, inject, "poisoned device write")
 
@@ -319,8 +319,8 @@ class Faults:
                 free = [tag for tag in range(256) if tag not in self.traffic.tags[port]]
                 length = 4 * self.rng.randint(1, 64)
                 tlp = make_mrd(page + self.rng.randrange(0, 0x1000 - length + 1, 4), length, rid, self.rng.choice(free))
-            link.send(tlp)
-            await self.wait_for(link.idle, 3000, "unsupported request taken")
+            item = link.send(tlp)
+            await self.wait_for(lambda: item.eop_cycle is not None or item.dropped, 3000, "unsupported request taken")
 
         await self.fault(port, cfg.ERR_UNSUP_REQ, inject, "unsupported request")
 
@@ -330,8 +330,8 @@ class Faults:
                                           (MSG_ERR_COR, cfg.ERR_MSG_COR)))
 
         async def inject():
-            env.links[port].send(MessageTlp(code, ROUTE_TO_RC, self.traffic._rid(port) & ~7))
-            await self.wait_for(env.links[port].idle, 3000, "error message taken")
+            item = env.links[port].send(MessageTlp(code, ROUTE_TO_RC, self.traffic._rid(port) & ~7))
+            await self.wait_for(lambda: item.eop_cycle is not None or item.dropped, 3000, "error message taken")
 
         await self.fault(port, error_bit, inject, f"error message {code:#x}")
 
