@@ -238,4 +238,4 @@ finding, and its state in the latest run of ``make test``.
        in ``make test``, which runs every case from random power-up state
        (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite of
        that revision (111 cases) passed with ``SND_RAND_RESET`` at 0, 1 and
-       2. The 160 cases of this revision run at 2 only.
+       2. The 161 cases of this revision run at 2 only.

@@ -261,10 +261,10 @@ trigger.
 -----------
 
 The figures of the latest run of ``make coverage`` are given in the following
-table. It ran in the CI run of this revision with ``COV_JOBS=4`` on the
-eight-core build machine while layout runs kept its load near 19, passed all
-163 test cases (160 top-level cases and the three unit testbenches) and
-merged their 163 data files. The run took 2,018 s from start to report.
+table. It ran in the CI run of this revision with ``COV_JOBS=3`` on the
+eight-core build machine while layout runs kept its load near 17, passed all
+164 test cases (161 top-level cases and the three unit testbenches) and
+merged their 164 data files. The run took 1,336 s from start to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
@@ -278,6 +278,16 @@ cover points hit               167 of 167              all
 hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
 ``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 12 of the
 42 error and trigger pairs of ``snd_containment_cov``.
+
+Beyond the fixed seeds, 420 further seeds were each run once with
+``python3 dv/test_top.py --sim`` on the revision before the fix below:
+random_errors 1001 to 1180, random_traffic 1001 to 1120 and
+reset_pulses_under_traffic 1001 to 1060. Every seed passed except
+random_errors 1008, where the poisoned-write script waited for the port's
+whole RX queue to empty while device writes stayed queued under PH credit
+stalls, although the block had taken the poisoned TLP after 232 cycles. The
+fault scripts now wait for their own TLP, and seed 1008 is one of the fixed
+seeds.
 
 4.2 Points not reached
 ----------------------

@@ -9,11 +9,11 @@ their memory responses, so an MSI, an INTx change, a device read or a
 completion to the host never overtakes an earlier write of its port. A
 faulty device is contained per port without stalling the host.
 
-The specification is `doc/interface.rst`. The design review is
-`doc/design_review.rst`, the protocol models are described in
-`doc/models.rst`, the formal proofs in `doc/formal.rst`, the test plan and
-coverage in `doc/test_plan.rst`, the gate-level runs in `doc/gates.rst` and
-the unit layouts in `doc/layout.rst`.
+The specification is the Sanderling-RC Interface Specification
+(`doc/interface.rst`). The Sanderling-RC Design Review
+(`doc/design_review.rst`) lists the review findings and their tests. The
+protocol models, formal proofs, test plan and coverage, gate-level runs and
+unit layouts each have their own document under `doc/`.
 
 ## Block diagram
 
@@ -54,8 +54,8 @@ the unit layouts in `doc/layout.rst`.
 | Per-port containment with three trigger modes, first-error log, memory drain and link hold-down | tested at top level |
 | APB4 register file and C header `sw/snd_rc_regs.h`, kept equal by a test | tested in the register unit testbench |
 | The same enumeration, MMIO and DMA scripts compared with cocotbext-pcie's own root complex | tested at top level |
-| Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 25 fixed seeds | tested at top level |
-| RAMs behind one two-port wrapper; no read meets a write of the same address in one cycle, asserted in every simulation, and the simulation model returns X for such a read | tested at top level |
+| Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 26 fixed seeds | tested at top level |
+| RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read | tested at top level |
 
 This revision is not a release. Release 1.0 needs `make pnr` to pass for
 every unit, and the known issues below list what is still open.
@@ -65,7 +65,7 @@ every unit, and the known issues below list what is still open.
 | Target | What it runs |
 |---|---|
 | `make setup` | installs the pinned Python packages |
-| `make lint` | Verilator `-Wall` and slang on the shipped build and on the build with the bound checkers |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, on the build with the bound checkers, and on the build with the checkers and cover modules |
 | `make elab` | Yosys (`read_slang`) elaboration, fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | the unit testbenches (`dv/unit`) and the top-level suite (`dv/test_top.py`) on Verilator with assertions on, directed and constrained-random on fixed seeds |
 | `make coverage` | the unit and top-level suites on a coverage build, merged line and branch coverage of the shipped RTL and every cover point of the test plan |
