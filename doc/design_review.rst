@@ -236,6 +236,6 @@ finding, and its state in the latest run of ``make test``.
      - ``test_review_cases.status_after_reset``, which failed before the fix
        with random and all-ones power-up state and after every reset; passes
        in ``make test``, which runs every case from random power-up state
-       (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite of
-       that revision (111 cases) passed with ``SND_RAND_RESET`` at 0, 1 and
-       2. The 161 cases of this revision run at 2 only.
+       (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite
+       of that revision (111 cases) passed with ``SND_RAND_RESET`` at 0, 1
+       and 2. The 161 cases of this revision run at 2 only.
