@@ -169,14 +169,24 @@ dma_wr       1        11,742  0       0.381  50.1  2.010  0.306   3.322  0.180  
 dma_cplout   1        16,052  0       0.628  53.4  1.126  0.393   3.002  0.173   0    0         pass    75.2
 dma_rd       2        6,099   8       2.410  53.6  0.062  -0.142  2.647  -0.076  0    0         fail    40.4
 dma_rd       3        6,568   8       2.410  53.9  0.098  0.403   2.567  0.174   0    0         pass    64.3
+host_rd      3        23,210  0       0.759  50.6  1.127  0.517   3.022  0.188   0    0         pass    183.8
+host_wr      3        35,181  0       1.317  51.8  0.975  0.584   2.925  0.183   0    0         pass    200.3
+sched        3        36,613  4       1.394  66.2  1.115  0.343   2.975  0.174   0    0         pass    198.8
+dma_rdq      3        32,181  0       1.258  47.6  0.876  0.576   3.336  0.176   0    0         pass    219.3
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 
-Every run of the table used the RTL of this revision for its unit. The runs
-of dma_post, regs, dma_cplout, host_np, host_resp and cont and attempt 2 of
-dma_rd used the constraints before the register inputs of section 1 were
-given their own delay, so their configuration inputs were timed with the
-4.0 ns of a logic port. Those constraints are stricter than the current ones
-on those ports only.
+Every run of the table used the RTL of this revision for its unit. The
+runs differ in their configuration. Attempt 3 of host_rd, host_wr, sched,
+tracker and dma_rdq and attempt 2 of rx used the configuration of
+section 1. The runs before them repaired without a setup margin, with the
+platform's global routing capacity, and with a hold margin of 0.4 ns at
+every endpoint of a unit with macros, which gives more hold delay than the
+current margin at the flops and the same at the macro pins. The runs of
+dma_post, regs, dma_cplout, host_np, host_resp and cont and attempt 2 of
+dma_rd also used the constraints before the register inputs of section 1
+were given their own delay, so their configuration inputs were timed with
+the 4.0 ns of a logic port. Those constraints are stricter than the current
+ones on those ports only.
 
 The runs that ended without a final report are given in the following
 table, with the worst setup slack in ns from the flow's own report at the
@@ -184,61 +194,87 @@ last stage that wrote one, after clock tree synthesis (CTS) or after global
 routing (GRT). ``syn/pnr_check.py`` fails each of them for the missing
 report.
 
-===========  =======  =============================================================  =====  ===========
-Unit         Attempt  End of the run                                                 Stage  Setup slack
-===========  =======  =============================================================  =====  ===========
-dma_rd       1        global routing failed on congestion (GRT-0232)                 CTS    -0.39
-host_decode  1        stopped in detailed routing, RTL before the request registers  GRT    -2.15
-cont         1        stopped in detailed routing, no time left                      GRT    +1.18
-rx           1        stopped in placement, no time left                             none   none
-host_rd      1        stopped in detailed routing, RTL before the entry copies       GRT    -0.63
-host_rd      2        in detailed routing when this table was written                GRT    +0.32
-sched        1        stopped in detailed routing, RTL before the early grant        GRT    -1.12
-sched        2        in detailed routing when this table was written                GRT    -0.13
-host_wr      1        stopped in global routing for the register-input delays        CTS    +0.14
-host_wr      2        stopped in detailed routing at the 200-minute run limit        GRT    +0.07
-tracker      1        stopped in global routing for the register-input delays        CTS    -0.08
-tracker      2        in detailed routing when this table was written                GRT    -0.17
-dma_rdq      1        stopped in global routing for the register-input delays        CTS    -0.75
-dma_rdq      2        stopped in detailed routing at the 200-minute run limit        GRT    -0.92
-===========  =======  =============================================================  =====  ===========
+===========  =======  ==================================================================  =====  ===========
+Unit         Attempt  End of the run                                                      Stage  Setup slack
+===========  =======  ==================================================================  =====  ===========
+dma_rd       1        global routing failed on congestion (GRT-0232)                      CTS    -0.39
+host_decode  1        stopped in detailed routing, RTL before the request registers       GRT    -2.15
+cont         1        stopped in detailed routing, no time left                           GRT    +1.18
+rx           1        stopped in detailed routing after the setup miss at global routing  GRT    -0.64
+host_rd      1        stopped in detailed routing, RTL before the entry copies            GRT    -0.63
+host_rd      2        stopped in detailed routing, no time left                           GRT    +0.32
+sched        1        stopped in detailed routing, RTL before the early grant             GRT    -1.12
+sched        2        stopped in detailed routing, no time left                           GRT    -0.13
+host_wr      1        stopped in global routing for the register-input delays             CTS    +0.14
+host_wr      2        stopped after 200 minutes in detailed routing                       GRT    +0.07
+tracker      1        stopped in global routing for the register-input delays             CTS    -0.08
+tracker      2        stopped in detailed routing, no time left                           GRT    -0.17
+dma_rdq      1        stopped in global routing for the register-input delays             CTS    -0.75
+dma_rdq      2        stopped after 200 minutes in detailed routing                       GRT    -0.92
+rx           2        no final report in this revision, routing at 0 violations           GRT    +0.00
+tracker      3        no final report in this revision, routing at 0 violations           GRT    +0.30
+===========  =======  ==================================================================  =====  ===========
 
 Attempt 2 of dma_rd placed the pins beside the cell band only and raised the
 band from 200 um to 400 um, after attempt 1 failed global routing on
-congestion near the right edge of the band. Attempt 3 repaired hold with the
-0.4 ns margin of a unit with macros and passed, after attempt 2 had met the
-0.2 ns margin at global routing and then lost 0.34 ns at two SRAM data pins
-in detailed routing. Attempt 1 of host_rd, sched and host_decode ran before
-the RTL changes named in the table, and attempt 1 of host_wr, tracker and
-dma_rdq before the register inputs got their own delay. Each run was given
-200 minutes.
+congestion near the right edge of the band. Attempt 3 repaired hold with a
+0.4 ns margin and passed, after attempt 2 had met the 0.2 ns margin at
+global routing and then lost 0.34 ns at two SRAM data pins in detailed
+routing. Attempt 1 of host_rd, sched and host_decode ran before the RTL
+changes named in the table, and attempt 1 of host_wr, tracker and dma_rdq
+before the register inputs got their own delay. The runs of host_wr and
+dma_rdq in attempt 2 were stopped after 200 minutes. ``make pnr`` itself
+sets no time limit.
+
+Attempt 1 of rx, with a 600 um band, gave 1,917 pins 2,504 slots on the two
+band edges. Global routing then detoured the output nets around the
+congested pin edges (``post_rd_data[249]`` ran about 1.6 mm for a pin 170 um
+from its driver), and setup missed by 0.64 ns, so the run was stopped.
+Attempt 2 raised the band to 900 um, which gives 3,754 slots. An earlier rx
+run that was stopped in placement to free the machine is not counted.
+
+In attempt 3 of sched and tracker, with the extra hold margin at the macro
+pins only, the hold repair after clock tree synthesis inserted 7,216 and
+3,721 buffers, against 13,393 and 5,773 in attempt 2. The worst setup slack
+after global routing rose from -0.13 ns to +0.22 ns in sched and from
+-0.17 ns to +0.30 ns in tracker, where the completion headers now have the
+delay of a register input. In attempt 3 of dma_rdq, the NP request header is
+a register input, and the worst setup slack after global routing rose from
+-0.92 ns to +0.26 ns.
+
+Detailed routing took most of each run. With the per-layer capacity of
+section 1, the first iteration in host_rd ended with 9,568 violations
+instead of 14,534 in attempt 2 (1,701 Metal2 shorts instead of 4,316) and
+took 22 minutes instead of 37. In sched, rx and tracker, the last
+two violations were Metal3 spacing between the clock input pin and a
+neighbouring pin at the die edge, which the router resolved after several
+more iterations.
 
 5. Known Issues
 ===============
 
 The following misses remain. Each is given with its best figure.
 
-* Six units have no passing run: rx, host_rd, sched, host_wr, tracker and
-  dma_rdq. The host_wr and dma_rdq runs reached the 200-minute limit of a
-  run in detailed routing, the host_rd, sched and tracker runs had not ended
-  when this datasheet was written, and rx was not laid out.
-* dma_rdq misses setup by 0.92 ns at the slow corner after global routing on
-  ``ur_error``, which is a combinational function of the NP request header
-  input (``np_hdr``). About 4.8 ns of logic lies between an input and an
-  output that each keep 4.0 ns. A register on ``ur_error`` would take the
-  path off the port at the cost of one cycle in the error report, and it has
-  not been built.
+* rx and tracker have no final report in this revision. Attempt 2 of rx
+  and attempt 3 of tracker met setup after global routing (+0.00 ns and
+  +0.30 ns at the slow corner) and had reached 0 routing violations,
+  before antenna repair, when this revision was made.
 * dma_rd passes in attempt 3 with setup +0.098 ns at the slow corner on
   ``stage_rd_data``, which leaves an SRAM macro (6.7 ns read access at the
   slow corner) with no flop before the port. The margin is narrow, and a
   register on the staging read data would widen it. That register has not
   been built.
-* sched (-0.13 ns) and tracker (-0.17 ns) miss setup after global routing
-  in attempt 2. In both, the hold repair put delay cells on the input paths
-  (13,393 buffers in sched and 5,773 in tracker at clock tree synthesis),
-  and those cells lie on the failing paths.
+* rx drives ``post_rd_data`` from its SRAM macros through one multiplexer
+  to the port, and that path sets its setup margin. After clock tree
+  synthesis in attempt 2 it missed by 0.07 ns and after global routing it
+  met with 0.00 ns. A register before the port would add a cycle to the
+  posted-buffer read of the DMA write path and has not been built.
+* The passing runs of the eleven units of attempts before the current
+  configuration were not repeated with it. Their constraints are those of
+  section 1 except where the table notes say otherwise, and only the repair
+  settings differ.
 * Every port of a unit is timed against the ideal clock edge while its flops
-  sit behind 0.9 to 1.3 ns of clock tree. An output therefore loses the
+  sit behind 0.9 to 1.6 ns of clock tree. An output therefore loses the
   clock tree latency from its 8.25 ns, and an input with its 0.5 ns minimum
   delay needs about 1 ns of hold delay in front of every flop it reaches.
   Inside the block the flops at both ends of such a path sit behind the

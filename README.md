@@ -57,8 +57,10 @@ unit layouts each have their own document under `doc/`.
 | Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 26 fixed seeds | tested at top level |
 | RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read | tested at top level |
 
-This revision is not a release. Release 1.0 needs `make pnr` to pass for
-every unit, and the known issues below list what is still open.
+This revision is not a release. A release needs `make pnr` to pass for
+every unit, where rx and tracker have no final report yet, and a known-issue
+list without a case of wrong data, where the very late completion under the
+FATAL_ONLY and OFF triggers remains.
 
 ## Make targets
 
@@ -82,11 +84,11 @@ Debian, the Python packages with `make setup`), checks the tools, and runs
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants`, printing the wall time of each. `make synth`, `make gates`,
 `make pnr` and `make model` run outside CI. The latest `.ci/run` on a clean
-checkout passed in 104 minutes on 8 cores with `SND_JOBS=4`, `COV_JOBS=4`,
-`FORMAL_JOBS=4` and `MUT_JOBS=3`, while layout runs kept the load near 19
-(lint 62 s, elab 35 s, test 1,911 s, coverage 2,018 s, formal 343 s,
-mutants 1,831 s). The aim is half an hour, and the run of the previous
-revision with the default parallelism at a load near 12 took 21 minutes. The top-level suite runs one
+checkout passed in 92 minutes on 8 cores with `SND_JOBS=3`, `COV_JOBS=3`,
+`FORMAL_JOBS=2` and `MUT_JOBS=2`, while layout runs kept the load near 16
+(lint 15 s, elab 12 s, test 1,322 s, coverage 1,336 s, formal 364 s,
+mutants 2,493 s). The aim is half an hour, and the CI service reported
+716 s for `.ci/run` of the previous revision. The top-level suite runs one
 simulation per core, or `SND_JOBS` at once. `make mutants` runs one mutant
 per two cores (`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
 unit testbenches.
@@ -97,8 +99,8 @@ The following figures were measured on this revision. Each names the target
 that measured it. Timing after synthesis is taken before placement, without
 wire parasitics, and with the reset input left untimed because it is not yet
 buffered. Every unit layout with a final report ran with the RTL of this
-revision for its unit, and `doc/layout.rst` says which constraints each run
-used.
+revision for its unit, and the Sanderling-RC Unit Layouts datasheet
+(section 4) says which configuration each run used.
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -113,39 +115,39 @@ used.
 | Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.5 % (570 of 597 line points) | `make coverage` |
 | Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (843 of 848 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 167 of 167 | `make coverage` |
-| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 314 s | `make formal` |
+| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 176 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 30, at most 2 waived | 28 killed, 1 proved, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.085 ns | `make synth` |
 | Cells and area after synthesis, 40 SRAM macros included | none | 281,479 cells, 9.10 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,144 cycles, 3,167 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 11 of the 17 units (dma_rd, host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout); rx not run; host_rd, sched, host_wr, tracker and dma_rdq have no final report | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 15 of the 17 units (dma_rd, host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout, host_rd, host_wr, sched, dma_rdq). rx and tracker have no final report in this revision | `make pnr` |
 
-The formal proofs of the latest `make formal` run (four at a time, 342 s in
-all) are given in the following table. Depth is the induction length of a
+The formal proofs of the latest `make formal` run (two at a time, 364 s in
+all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
 `prove` run (a dash for PDR, which has none) and the search depth of a
 `cover` run. No proof is bounded.
 
 | Proof | Unit | Sizes | Mode | Depth | Engine | Result | Seconds |
 |---|---|---|---|---|---|---|---|
-| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 4 |
-| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 6 |
-| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 34 |
-| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 30 |
-| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 9 |
-| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 15 |
-| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 37 |
-| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 314 |
-| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 62 |
-| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 38 |
-| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 168 |
-| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 269 |
-| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 113 |
-| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 39 |
-| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 59 |
-| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 15 |
-| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 66 |
+| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
+| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 3 |
+| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 22 |
+| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 17 |
+| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 5 |
+| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 8 |
+| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 19 |
+| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 176 |
+| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 28 |
+| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 25 |
+| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 102 |
+| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 157 |
+| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 55 |
+| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 17 |
+| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 38 |
+| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 12 |
+| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 34 |
 
 The 30 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
@@ -163,18 +165,15 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 11 of the 17 units pass `syn/pnr_check.py`, and rx, host_rd, sched, host_wr, tracker and dma_rdq have no passing run (`doc/layout.rst`, sections 4 and 5) |
-| Layout of dma_rdq, two attempts | setup miss | -0.92 ns (slow) after global routing on `ur_error` (the run then reached the 200-minute limit in detailed routing), a combinational function of the NP header input with about 4.8 ns of logic between two ports that each keep 4.0 ns; a register on `ur_error` is not built |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 15 of the 17 units pass `syn/pnr_check.py`, and rx and tracker have no final report (Sanderling-RC Unit Layouts, sections 4 and 5) |
 | Layout of dma_rd, three attempts | narrow margin | attempt 3 passes with setup +0.098 ns (slow) on the staging read data, which leaves an SRAM macro with no flop before the port; attempt 2 missed hold at two SRAM data pins by 0.142 ns before the macro units repaired hold with a 0.4 ns margin; a register on the staging read data is not built |
-| Layout of sched and tracker, two attempts | setup miss | -0.13 ns and -0.17 ns (slow) after global routing, on paths that carry the hold delay cells put in front of the flops that the unit inputs reach |
-| Layout of host_rd and host_wr, two attempts | no final report | +0.32 ns and +0.07 ns setup (slow) after global routing; host_wr reached the 200-minute limit of a run in detailed routing, and host_rd was still in detailed routing when the results were written |
-| Layout of rx | not run | the one run was stopped in placement for lack of time |
-| Unit port budgets | method limit | unit ports are timed against the ideal clock while the unit's flops sit behind 0.9 to 1.3 ns of clock tree, so outputs lose that latency and inputs need about 1 ns of hold delay; budgets from the timing of the whole block are not built |
+| Layout of rx (two attempts) and tracker (three attempts) | no final report | attempt 2 of rx met setup with +0.00 ns (slow) and attempt 3 of tracker with +0.30 ns after global routing, and both had reached 0 routing violations before antenna repair when this revision was made; rx attempt 1 missed setup by 0.64 ns after global routing because its output nets detoured around 1,917 pins crowded beside a 600 um band |
+| Output path of rx | narrow margin | `post_rd_data` leaves the SRAM macros through one multiplexer to the port, and that path sets the setup slack of rx (-0.07 ns after clock tree synthesis, +0.00 ns after global routing in attempt 2); a register before the port would add a cycle to the posted-buffer read and is not built |
+| Unit port budgets | method limit | unit ports are timed against the ideal clock while the unit's flops sit behind 0.9 to 1.6 ns of clock tree, so outputs lose that latency and inputs need about 1 ns of hold delay; budgets from the timing of the whole block are not built. The passing runs of eleven units were made with earlier repair settings and were not repeated with the current configuration |
 | Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,450 and 1,472 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units without a final report have no figure |
 | Type 1 configuration requests | test limit | no device sits below the link models, so every Type 1 request of the tests is answered UR; a successful Type 1 completion is not exercised |
 | Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data; software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
-| CI wall time | not measured without load | the aim is half an hour for `.ci/run`; the latest run took 104 minutes with reduced parallelism while layout runs kept the load near 19, and no run of this revision on an idle machine was made |
-| Proof time of `host_shipped` | thin margin | the shipped-size read-table proof took 314 s of its 330 s limit with four proofs at a time at a load of 16 to 19, and 83 s with two at a time; a slower or busier CI machine can time it out, which fails `make formal` |
+| Proof time of `host_shipped` | load-dependent margin | the shipped-size read-table proof took 176 s of its 330 s limit with two proofs at a time at a load near 16, and 314 s with four at a time at a load near 19 in the CI run of the previous revision; a slower or busier CI machine can time it out, which fails `make formal` |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`); the step to the AXI pins is checked by always-on assertions in every simulation, not proved |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
