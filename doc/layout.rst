@@ -173,6 +173,7 @@ host_rd      3        23,210  0       0.759  50.6  1.127  0.517   3.022  0.188  
 host_wr      3        35,181  0       1.317  51.8  0.975  0.584   2.925  0.183   0    0         pass    200.3
 sched        3        36,613  4       1.394  66.2  1.115  0.343   2.975  0.174   0    0         pass    198.8
 dma_rdq      3        32,181  0       1.258  47.6  0.876  0.576   3.336  0.176   0    0         pass    219.3
+tracker      3        30,729  4       1.344  64.1  0.463  0.396   5.617  0.173   0    0         pass    238.2
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 
 Every run of the table used the RTL of this revision for its unit. The
@@ -212,7 +213,6 @@ tracker      2        stopped in detailed routing, no time left                 
 dma_rdq      1        stopped in global routing for the register-input delays             CTS    -0.75
 dma_rdq      2        stopped after 200 minutes in detailed routing                       GRT    -0.92
 rx           2        no final report in this revision, routing at 0 violations           GRT    +0.00
-tracker      3        no final report in this revision, routing at 0 violations           GRT    +0.30
 ===========  =======  ==================================================================  =====  ===========
 
 Attempt 2 of dma_rd placed the pins beside the cell band only and raised the
@@ -255,10 +255,9 @@ more iterations.
 
 The following misses remain. Each is given with its best figure.
 
-* rx and tracker have no final report in this revision. Attempt 2 of rx
-  and attempt 3 of tracker met setup after global routing (+0.00 ns and
-  +0.30 ns at the slow corner) and had reached 0 routing violations,
-  before antenna repair, when this revision was made.
+* rx has no final report in this revision. Attempt 2 met setup after
+  global routing (+0.00 ns at the slow corner) and had reached 0 routing
+  violations, and was in antenna repair when this revision was made.
 * dma_rd passes in attempt 3 with setup +0.098 ns at the slow corner on
   ``stage_rd_data``, which leaves an SRAM macro (6.7 ns read access at the
   slow corner) with no flop before the port. The margin is narrow, and a
@@ -269,7 +268,7 @@ The following misses remain. Each is given with its best figure.
   synthesis in attempt 2 it missed by 0.07 ns and after global routing it
   met with 0.00 ns. A register before the port would add a cycle to the
   posted-buffer read of the DMA write path and has not been built.
-* The passing runs of the eleven units of attempts before the current
+* The passing runs of the eleven units made before the current
   configuration were not repeated with it. Their constraints are those of
   section 1 except where the table notes say otherwise, and only the repair
   settings differ.

@@ -58,8 +58,8 @@ unit layouts each have their own document under `doc/`.
 | RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read | tested at top level |
 
 This revision is not a release. A release needs `make pnr` to pass for
-every unit, where rx and tracker have no final report yet, and a known-issue
-list without a case of wrong data, where the very late completion under the
+every unit, where rx has no final report yet, and a known-issue list
+without a case of wrong data, where the very late completion under the
 FATAL_ONLY and OFF triggers remains.
 
 ## Make targets
@@ -122,7 +122,7 @@ revision for its unit, and the Sanderling-RC Unit Layouts datasheet
 | Cells and area after synthesis, 40 SRAM macros included | none | 281,479 cells, 9.10 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,144 cycles, 3,167 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 15 of the 17 units (dma_rd, host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout, host_rd, host_wr, sched, dma_rdq). rx and tracker have no final report in this revision | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units (dma_rd, host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout, host_rd, host_wr, sched, dma_rdq, tracker). rx has no final report in this revision | `make pnr` |
 
 The formal proofs of the latest `make formal` run (two at a time, 364 s in
 all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
@@ -165,9 +165,9 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 15 of the 17 units pass `syn/pnr_check.py`, and rx and tracker have no final report (Sanderling-RC Unit Layouts, sections 4 and 5) |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 16 of the 17 units pass `syn/pnr_check.py`, and rx has no final report (Sanderling-RC Unit Layouts, sections 4 and 5) |
 | Layout of dma_rd, three attempts | narrow margin | attempt 3 passes with setup +0.098 ns (slow) on the staging read data, which leaves an SRAM macro with no flop before the port; attempt 2 missed hold at two SRAM data pins by 0.142 ns before the macro units repaired hold with a 0.4 ns margin; a register on the staging read data is not built |
-| Layout of rx (two attempts) and tracker (three attempts) | no final report | attempt 2 of rx met setup with +0.00 ns (slow) and attempt 3 of tracker with +0.30 ns after global routing, and both had reached 0 routing violations before antenna repair when this revision was made; rx attempt 1 missed setup by 0.64 ns after global routing because its output nets detoured around 1,917 pins crowded beside a 600 um band |
+| Layout of rx, two attempts | no final report | attempt 2 met setup with +0.00 ns (slow) after global routing and had reached 0 routing violations, and was in antenna repair when this revision was made; attempt 1 missed setup by 0.64 ns after global routing because its output nets detoured around 1,917 pins crowded beside a 600 um band |
 | Output path of rx | narrow margin | `post_rd_data` leaves the SRAM macros through one multiplexer to the port, and that path sets the setup slack of rx (-0.07 ns after clock tree synthesis, +0.00 ns after global routing in attempt 2); a register before the port would add a cycle to the posted-buffer read and is not built |
 | Unit port budgets | method limit | unit ports are timed against the ideal clock while the unit's flops sit behind 0.9 to 1.6 ns of clock tree, so outputs lose that latency and inputs need about 1 ns of hold delay; budgets from the timing of the whole block are not built. The passing runs of eleven units were made with earlier repair settings and were not repeated with the current configuration |
 | Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,450 and 1,472 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units without a final report have no figure |
