@@ -64,6 +64,9 @@ module snd_dma_rd
   logic                  beat_last;
   logic [    PORT_W-1:0] beat_port;
 
+  logic                  stage_rd_q;
+  logic [MEM_DATA_W-1:0] stage_ram_data;
+
   // ===========================================================================
   // AR arbitration and register
   // ===========================================================================
@@ -155,7 +158,24 @@ module snd_dma_rd
       .wr_data(beat_data),
       .rd_en  (stage_rd_en),
       .rd_addr(stage_rd_line),
-      .rd_data(stage_rd_data)
+      .rd_data(stage_ram_data)
   );
+
+  // The macros' read access takes most of the cycle, so the staging read
+  // data is registered here and the reader sees it two cycles after its
+  // request.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_rd_q <= 1'b0;
+    end else begin
+      stage_rd_q <= stage_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_rd_q) begin
+      stage_rd_data <= stage_ram_data;
+    end
+  end
 
 endmodule

@@ -12,7 +12,7 @@ interface snd_post_if;
   logic [ TLP_HDR_W-1:0] hdr;
   logic [PRX_HALF_W-1:0] base;
 
-  // Buffer read, data one cycle after the request
+  // Buffer read, data two cycles after the request
   logic                  rd_en;
   logic [PRX_HALF_W-1:0] rd_half;
   logic [MEM_DATA_W-1:0] rd_data;

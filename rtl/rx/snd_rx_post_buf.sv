@@ -60,6 +60,8 @@ module snd_rx_post_buf
   logic [TLP_DATA_W-1:0] even_rd_data;
   logic [TLP_DATA_W-1:0] odd_rd_data;
   logic                  rd_odd_q;
+  logic                  rd_valid_q;
+  logic [MEM_DATA_W-1:0] rd_data_q;
 
   // ===========================================================================
   // Released TLP queue
@@ -149,14 +151,29 @@ module snd_rx_post_buf
       .rd_data(odd_rd_data)
   );
 
+  // ===========================================================================
+  // Read data register
+  // ===========================================================================
+  // The banks' read access takes most of the cycle, so the read data is
+  // registered here and the reader sees it two cycles after its request.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_odd_q <= 1'b0;
-    end else if (post.rd_en) begin
-      rd_odd_q <= post.rd_half[0];
+      rd_valid_q <= 1'b0;
+      rd_odd_q   <= 1'b0;
+    end else begin
+      rd_valid_q <= post.rd_en;
+      if (post.rd_en) begin
+        rd_odd_q <= post.rd_half[0];
+      end
     end
   end
 
-  assign post.rd_data = rd_odd_q ? {even_rd_data, odd_rd_data} : {odd_rd_data, even_rd_data};
+  always_ff @(posedge clk) begin
+    if (rd_valid_q) begin
+      rd_data_q <= rd_odd_q ? {even_rd_data, odd_rd_data} : {odd_rd_data, even_rd_data};
+    end
+  end
+
+  assign post.rd_data = rd_data_q;
 
 endmodule
