@@ -126,6 +126,14 @@ label.
        ``snd_ds_sched_cov.c_tx_cfgrd0``, ``snd_ds_sched_cov.c_tx_cfgwr0``,
        ``snd_ds_sched_cov.c_tx_cfgrd1``, ``snd_ds_sched_cov.c_tx_cfgwr1``,
        ``snd_ds_sched_cov.c_tx_cpl``, ``snd_ds_sched_cov.c_tx_cpld``
+   * - Enumeration through a cocotbext-pcie switch with an endpoint below each
+       downstream port. Type 0 reaches the upstream port, Type 1 completes
+       below it by the bus ranges, and a bus without a device or outside the
+       range reads all-ones. The same script also runs through the library
+       root complex
+     - ``test_type1.type1_through_switch``,
+       ``test_rc_compare.compare_switch_with_library_rc``
+     - ``snd_ds_sched_cov.c_tx_cfgrd1``, ``snd_ds_sched_cov.c_tx_cfgwr1``
    * - TLP types received from a device
      - ``device_dma``, ``test_errors``, ``test_survivors.message_routing``,
        ``test_cov_rx``

@@ -7,13 +7,14 @@ import logging
 
 from cocotb.triggers import Event, Timer
 from cocotbext.axi import MemoryRegion
-from cocotbext.pcie.core import Device, MemoryEndpoint, RootComplex
+from cocotbext.pcie.core import Device, MemoryEndpoint, RootComplex, Switch
 from cocotbext.pcie.core.caps import MsiCapability
+from cocotbext.pcie.core.port import SimPort
 from cocotbext.pcie.core.utils import PcieId
 
 from model import config as cfg
 from tb.env import ECAM_BASE, ECAM_HOST, Env
-from tb.tlp import TlpType
+from tb.tlp import Tlp, TlpType
 
 # =============================================================================
 # Address plan shared by both root complexes
@@ -36,11 +37,11 @@ COMPLETION_KINDS = {TlpType.CPL, TlpType.CPL_DATA, TlpType.CPL_LOCKED, TlpType.C
 NON_POSTED_KINDS = CONFIG_KINDS | {TlpType.MEM_READ, TlpType.MEM_READ_64, TlpType.IO_READ, TlpType.IO_WRITE}
 
 
-def make_endpoint(port):
+def make_endpoint(port, device_id=None):
     """The endpoint model used behind port N on both root complexes, not yet enumerated."""
     endpoint = MemoryEndpoint()
     endpoint.vendor_id = VENDOR_ID
-    endpoint.device_id = DEVICE_IDS[port]
+    endpoint.device_id = DEVICE_IDS[port] if device_id is None else device_id
     endpoint.add_mem_region(BAR_SIZE)
     endpoint.add_prefetchable_mem_region(BAR_SIZE)
     endpoint.msi_cap = MsiCapability()
@@ -162,14 +163,14 @@ class BlockHost:
     def _ecam(bus, device, function, offset):
         return ECAM_HOST | (bus << 20) | (device << 15) | (function << 12) | offset
 
-    async def config_read(self, port, bus, offset, length):
+    async def config_read(self, port, bus, offset, length, device=0, function=0):
         size = transfer_size(offset, length, 2)
-        result = await self.env.host.read(self._ecam(bus, 0, 0, offset), length, arid=port, size=size)
+        result = await self.env.host.read(self._ecam(bus, device, function, offset), length, arid=port, size=size)
         return bytes(result.data)
 
-    async def config_write(self, port, bus, offset, data):
+    async def config_write(self, port, bus, offset, data, device=0, function=0):
         size = transfer_size(offset, len(data), 2)
-        await self.env.host.write(self._ecam(bus, 0, 0, offset), bytes(data), awid=port, size=size)
+        await self.env.host.write(self._ecam(bus, device, function, offset), bytes(data), awid=port, size=size)
 
     async def mem_write(self, port, address, data):
         await self.env.host.write(self._host_address(port, address), bytes(data), awid=8 + port, size=3)
@@ -262,11 +263,11 @@ class LibraryHost:
             root_port.prefetchable_mem_limit = BAR64[port] + BAR_SIZE - 1
             await rc.config_write_word(identity, 0x04, 0x0006)
 
-    async def config_read(self, port, bus, offset, length):
-        return bytes(await self.rc.config_read(PcieId(bus, 0, 0), offset, length))
+    async def config_read(self, port, bus, offset, length, device=0, function=0):
+        return bytes(await self.rc.config_read(PcieId(bus, device, function), offset, length))
 
-    async def config_write(self, port, bus, offset, data):
-        await self.rc.config_write(PcieId(bus, 0, 0), offset, bytes(data))
+    async def config_write(self, port, bus, offset, data, device=0, function=0):
+        await self.rc.config_write(PcieId(bus, device, function), offset, bytes(data))
 
     async def mem_write(self, port, address, data):
         await self.rc.mem_write(address, bytes(data))
@@ -296,3 +297,106 @@ class LibraryHost:
     async def finish(self):
         pass
 
+
+# =============================================================================
+# Switch tree behind one port
+# =============================================================================
+TREE_PORT = 0
+TREE_BUSES = (1, 5)
+SWITCH_BUSES = (1, 2, 4)
+TREE_DEVICE_IDS = (0x5320, 0x5321)
+
+
+class SwitchTree:
+    """A cocotbext-pcie switch with one endpoint below each of its two downstream ports.
+
+    The port's bus range is left one bus wider than the switch's, so that a
+    bus inside the range has no device on it.
+    """
+
+    def __init__(self):
+        self.switch = Switch()
+        self.upstream = self.switch.upstream_bridge
+        self.downstream = []
+        self.endpoints = []
+        self.devices = []
+        for device_id in TREE_DEVICE_IDS:
+            bridge = self.switch.make_port()
+            endpoint = make_endpoint(TREE_PORT, device_id)
+            device = Device(endpoint)
+            bridge.connect(device)
+            self.downstream.append(bridge)
+            self.endpoints.append(endpoint)
+            self.devices.append(device)
+        for model in [self.switch, self.upstream, *self.downstream, *self.devices]:
+            model.log.setLevel(logging.WARNING)
+        for port in [self.upstream.upstream_port] + [bridge.downstream_port for bridge in self.downstream]:
+            port.log.setLevel(logging.WARNING)
+
+        # What crosses the link, then what reaches each endpoint
+        self.link_recorder = EndpointRecorder(self.upstream)
+        self.recorders = [EndpointRecorder(endpoint) for endpoint in self.endpoints]
+        for recorder in self.recorders:
+            recorder.attach_transmit(recorder.endpoint.upstream_tx_handler)
+
+    def all_recorders(self):
+        return [("link", self.link_recorder)] + [(f"endpoint {index}", recorder)
+                                                for index, recorder in enumerate(self.recorders)]
+
+
+class BlockTreeHost(BlockHost):
+    """The block with the switch tree on its link model."""
+
+    def __init__(self, dut):
+        self.env = Env(dut)
+        self.tree = SwitchTree()
+        link = self.env.links[TREE_PORT]
+        upstream = self.tree.upstream
+
+        # The switch's own upstream SimPort carries no TLP here, but its flow
+        # control start-up needs a partner, and an unconnected port raises.
+        self.idle_partner = SimPort()
+        self.idle_partner.log.setLevel(logging.WARNING)
+        upstream.upstream_port.connect(self.idle_partner)
+
+        # The SimPort copies every TLP it delivers, and so does this hook,
+        # because the bridge rewrites Type 1 to Type 0 in place.
+        async def respond(tlp):
+            await upstream.upstream_recv(Tlp(tlp))
+            return True
+
+        link.responder = respond
+        self.tree.link_recorder.attach_transmit(link.send_tlp)
+        self.recorders = [recorder for _, recorder in self.tree.all_recorders()]
+
+    async def start(self):
+        env = self.env
+        await env.reset()
+        await env.write_reg(cfg.ECAM, (1 << 31) | ECAM_BASE)
+        sec, sub = TREE_BUSES
+        await env.write_reg(cfg.port_base(TREE_PORT) + cfg.BUS, sec | (sub << 8))
+        await env.write_reg(cfg.port_base(TREE_PORT) + cfg.CTRL, 0x000)
+        await env.wait_normal()
+
+
+class LibraryTreeHost(LibraryHost):
+    """cocotbext-pcie's root complex with the switch tree on one root port."""
+
+    def __init__(self):
+        self.rc = RootComplex()
+        self.rc.log.setLevel(logging.WARNING)
+        self.tree = SwitchTree()
+        self.root_port = self.rc.make_port()
+        self.root_port.log.setLevel(logging.WARNING)
+        self.root_port.connect(self.tree.switch)
+        upstream = self.tree.upstream
+        self.tree.link_recorder.attach_transmit(upstream.upstream_tx_handler)
+        # The SimPort took the bridge's receive handler before it was wrapped
+        upstream.upstream_port.rx_handler = upstream.upstream_recv
+        self.recorders = [recorder for _, recorder in self.tree.all_recorders()]
+
+    async def start(self):
+        sec, sub = TREE_BUSES
+        identity = self.root_port.pcie_id
+        await self.rc.config_write_dword(identity, 0x18, sec << 8 | sub << 16)
+        await self.rc.config_write_word(identity, 0x04, 0x0006)

@@ -6,7 +6,8 @@
 import random
 
 from .cmp_hosts import (
-    BAR32, BAR64, BUSES, HOST_BUFFER, MSI_ADDRESS, MSI_VECTORS, NON_POSTED_KINDS,
+    BAR32, BAR64, BAR_SIZE, BUSES, HOST_BUFFER, MSI_ADDRESS, MSI_VECTORS, NON_POSTED_KINDS, SWITCH_BUSES,
+    TREE_BUSES, TREE_PORT,
 )
 
 CAP_PCIE = 0x10
@@ -152,6 +153,117 @@ async def dma_port(host, port, seed, check):
     results["host memory"] = memory
     check.expect(memory == bytes(image), f"{host.name} port {port} host memory against the written image")
     check.equal(results["msi"], (MSI_ADDRESS, msi_data_base(port) | MSI_NUMBER), f"{host.name} port {port} MSI")
+    return results
+
+
+async def enumerate_tree(host):
+    """Enumeration of the switch tree: bus numbers, bridge windows, BARs and command registers.
+
+    Every read is kept in order, so a value read twice is compared twice.
+    """
+    results = {}
+    command = 0x0006
+
+    async def read(bus, device, offset, length):
+        value = await host.config_read(TREE_PORT, bus, offset, length, device=device)
+        results[f"{len(results):03d} {bus:02x}:{device:02x}.0 {offset:#05x}/{length}"] = value
+        return word(value)
+
+    async def write(bus, device, offset, value, length):
+        await host.config_write(TREE_PORT, bus, offset, value.to_bytes(length, "little"), device=device)
+
+    async def identify(bus, device):
+        if await read(bus, device, 0x00, 4) & 0xFFFF == 0xFFFF:
+            return None
+        await read(bus, device, 0x08, 4)
+        return await read(bus, device, 0x0E, 1) & 0x7F
+
+    async def size_bars(bus, device, count):
+        sizes = []
+        for index in range(count):
+            offset = 0x10 + 4 * index
+            original = await read(bus, device, offset, 4)
+            await write(bus, device, offset, 0xFFFFFFFF, 4)
+            sizes.append(await read(bus, device, offset, 4))
+            await write(bus, device, offset, original, 4)
+        return sizes
+
+    async def capabilities(bus, device):
+        pointer = await read(bus, device, 0x34, 1)
+        found = []
+        for _ in range(8):
+            if not pointer:
+                break
+            header = await read(bus, device, pointer, 4)
+            found.append((header & 0xFF, pointer))
+            pointer = (header >> 8) & 0xFC
+        return found
+
+    async def bridge_windows(bus, device, memory, prefetchable, span):
+        memory_last = memory + span - 1
+        prefetchable_last = prefetchable + span - 1
+        await write(bus, device, 0x20, (memory >> 16) & 0xFFF0 | memory_last & 0xFFF00000, 4)
+        await write(bus, device, 0x24, (prefetchable >> 16) & 0xFFF0 | prefetchable_last & 0xFFF00000, 4)
+        await write(bus, device, 0x28, prefetchable >> 32, 4)
+        await write(bus, device, 0x2C, prefetchable_last >> 32, 4)
+        for offset in (0x20, 0x24, 0x28, 0x2C):
+            await read(bus, device, offset, 4)
+
+    # Upstream port of the switch, Type 0
+    upstream_bus = TREE_BUSES[0]
+    primary, secondary, subordinate = SWITCH_BUSES
+    results["upstream header"] = await identify(upstream_bus, 0)
+    results["upstream BAR sizes"] = await size_bars(upstream_bus, 0, 2)
+    results["upstream capabilities"] = await capabilities(upstream_bus, 0)
+    await write(upstream_bus, 0, 0x18, primary | secondary << 8 | subordinate << 16, 4)
+    await read(upstream_bus, 0, 0x18, 4)
+
+    # Downstream ports on the switch's secondary bus, Type 1
+    bridges = []
+    next_bus = secondary + 1
+    for device in range(4):
+        header = await identify(secondary, device)
+        results[f"bus {secondary} device {device} header"] = header
+        if header != 1:
+            continue
+        results[f"bus {secondary} device {device} BAR sizes"] = await size_bars(secondary, device, 2)
+        await write(secondary, device, 0x18, secondary | next_bus << 8 | next_bus << 16, 4)
+        await read(secondary, device, 0x18, 4)
+        bridges.append((device, next_bus))
+        next_bus += 1
+
+    # Endpoint below each downstream port, Type 1 converted by the port
+    for index, (device, bus) in enumerate(bridges):
+        results[f"bus {bus} header"] = await identify(bus, 0)
+        sizes = await size_bars(bus, 0, 6)
+        results[f"bus {bus} BAR sizes"] = sizes
+        results[f"bus {bus} capabilities"] = await capabilities(bus, 0)
+        if (sizes[0] & 0x7) == 0 and sizes[0]:
+            await write(bus, 0, 0x10, BAR32[index], 4)
+        if (sizes[1] & 0x7) == 0x4:
+            await write(bus, 0, 0x14, BAR64[index] & 0xFFFFFFFF, 4)
+            await write(bus, 0, 0x18, BAR64[index] >> 32, 4)
+        for bar in range(6):
+            await read(bus, 0, 0x10 + 4 * bar, 4)
+        await write(bus, 0, 0x04, command, 2)
+        await read(bus, 0, 0x04, 2)
+        await bridge_windows(secondary, device, BAR32[index], BAR64[index], BAR_SIZE)
+        await write(secondary, device, 0x04, command, 2)
+        await read(secondary, device, 0x04, 2)
+
+        # A second device number on the endpoint's bus
+        results[f"bus {bus} device 1 header"] = await identify(bus, 1)
+        await write(bus, 1, 0x04, command, 2)
+
+    await bridge_windows(upstream_bus, 0, BAR32[0], BAR64[0], 2 * BAR_SIZE)
+    await write(upstream_bus, 0, 0x04, command, 2)
+    await read(upstream_bus, 0, 0x04, 2)
+
+    # A bus inside the port's range beyond the switch, and buses outside it
+    for bus in (subordinate + 1, TREE_BUSES[1] + 1, 0x20):
+        results[f"bus {bus} header"] = await identify(bus, 0)
+        await write(bus, 0, 0x04, command, 2)
+        await read(bus, 0, 0x04, 2)
     return results
 
 
