@@ -216,6 +216,16 @@ label.
      - ``snd_us_dma_cov.c_writes_32_outstanding``, ``snd_us_dma_cov.c_reads_32_outstanding``,
        ``snd_us_dma_cov.c_aw_backpressure``, ``snd_us_dma_cov.c_ar_backpressure``,
        ``snd_us_dma_cov.c_staging_full``, ``snd_us_dma_cov.c_staging_full_both``
+   * - Device writes streamed to memory at the line rate, 256-byte, 128-byte and
+       unaligned MemWr on one port and on both, W beats of a burst on consecutive
+       cycles and W utilisation at least 94 % of what the line rate needs
+     - ``test_rates.memwr_rate_256``, ``test_rates.memwr_rate_128``,
+       ``test_rates.memwr_rate_unaligned``
+     - ``snd_rx_check_cov.c_rx_mwr32``, ``snd_rx_check_cov.c_write_stored``
+   * - Device read completions of 512 bytes and 4 KB at both MPS and RCB settings,
+       beats of a completion on consecutive TX cycles, split points and data
+     - ``test_rates.completion_rate``
+     - ``snd_rx_check_cov.c_rx_mrd32``, ``snd_ds_sched_cov.c_tx_cpld``
    * - Device read answers, memory errors, MSI, INTx and drain
      - ``device_dma.msi_after_writes``, ``test_fences``, ``test_errors.device_requests_above_40_bits``,
        ``test_cov_errors``, ``test_cov_dma``

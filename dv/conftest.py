@@ -13,6 +13,8 @@ TARGETS = {
                               lambda value: value >= 94.0),
     "rx_accept_ratio_port1": ("RX beats accepted over line-rate beats, port 1", ">= 94 %",
                               lambda value: value >= 94.0),
+    "memwr_rx_accept_ratio": ("RX beats accepted over line-rate beats, back-to-back MemWr", ">= 94 %",
+                              lambda value: value >= 94.0),
 }
 
 
