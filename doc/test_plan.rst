@@ -126,6 +126,14 @@ label.
        ``snd_ds_sched_cov.c_tx_cfgrd0``, ``snd_ds_sched_cov.c_tx_cfgwr0``,
        ``snd_ds_sched_cov.c_tx_cfgrd1``, ``snd_ds_sched_cov.c_tx_cfgwr1``,
        ``snd_ds_sched_cov.c_tx_cpl``, ``snd_ds_sched_cov.c_tx_cpld``
+   * - Enumeration through a cocotbext-pcie switch with an endpoint below each
+       downstream port. Type 0 reaches the upstream port, Type 1 completes
+       below it by the bus ranges, and a bus without a device or outside the
+       range reads all-ones. The same script also runs through the library
+       root complex
+     - ``test_type1.type1_through_switch``,
+       ``test_rc_compare.compare_switch_with_library_rc``
+     - ``snd_ds_sched_cov.c_tx_cfgrd1``, ``snd_ds_sched_cov.c_tx_cfgwr1``
    * - TLP types received from a device
      - ``device_dma``, ``test_errors``, ``test_survivors.message_routing``,
        ``test_cov_rx``
@@ -216,6 +224,16 @@ label.
      - ``snd_us_dma_cov.c_writes_32_outstanding``, ``snd_us_dma_cov.c_reads_32_outstanding``,
        ``snd_us_dma_cov.c_aw_backpressure``, ``snd_us_dma_cov.c_ar_backpressure``,
        ``snd_us_dma_cov.c_staging_full``, ``snd_us_dma_cov.c_staging_full_both``
+   * - Device writes streamed to memory at the line rate, 256-byte, 128-byte and
+       unaligned MemWr on one port and on both, W beats of a burst on consecutive
+       cycles and W utilisation at least 94 % of what the line rate needs
+     - ``test_rates.memwr_rate_256``, ``test_rates.memwr_rate_128``,
+       ``test_rates.memwr_rate_unaligned``
+     - ``snd_rx_check_cov.c_rx_mwr32``, ``snd_rx_check_cov.c_write_stored``
+   * - Device read completions of 512 bytes and 4 KB at both MPS and RCB settings,
+       beats of a completion on consecutive TX cycles, split points and data
+     - ``test_rates.completion_rate``
+     - ``snd_rx_check_cov.c_rx_mrd32``, ``snd_ds_sched_cov.c_tx_cpld``
    * - Device read answers, memory errors, MSI, INTx and drain
      - ``device_dma.msi_after_writes``, ``test_fences``, ``test_errors.device_requests_above_40_bits``,
        ``test_cov_errors``, ``test_cov_dma``
