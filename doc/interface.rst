@@ -913,3 +913,13 @@ with ``p`` the port).
 
 A line is written again only after the reader is done with it in every RAM,
 because each writer waits for free space that the reader returns.
+
+The macros need about 6.7 ns from the clock to valid read data at the slow
+corner, which leaves little of the 12.5 ns cycle for logic behind them. The
+posted buffer and the staging RAM therefore register their read data in the
+unit that holds them, and their readers (the DMA write path, the MSI path and
+the completion engine) take it two cycles after the read. The register holds
+its value until the next read of its RAM. The read data of the completion
+ring is not registered, because the last-beat-to-RLAST target of section 12
+needs it at ``s_axi_rdata`` in the cycle after the read, through one
+multiplexer of the host bridge.
