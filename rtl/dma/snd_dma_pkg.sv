@@ -17,7 +17,7 @@ package snd_dma_pkg;
   localparam int LANE_W = 3;
   localparam int MEM_LINE_W = MEM_ADDR_W - 5;
   localparam int WORDER_DEPTH = 4;
-  localparam int WSKID_DEPTH = 2;
+  localparam int WSKID_DEPTH = 3;
   localparam int OUTSTANDING_W = 6;
 
   typedef enum logic [1:0] {

@@ -51,11 +51,12 @@ module snd_dma_post
     output logic             idle
 );
 
-  typedef enum logic [1:0] {
-    MSI_IDLE = 2'd0,
-    MSI_READ = 2'd1,
-    MSI_HOLD = 2'd2,
-    MSI_SENT = 2'd3
+  typedef enum logic [2:0] {
+    MSI_IDLE = 3'd0,
+    MSI_READ = 3'd1,
+    MSI_WORD = 3'd2,
+    MSI_HOLD = 3'd3,
+    MSI_SENT = 3'd4
   } msi_state_e;
 
   msi_state_e                  msi_state;
@@ -265,7 +266,8 @@ module snd_dma_post
   // MSI and INTx
   // ===========================================================================
   // The MSI reads its data word only once every older TLP of the port has
-  // retired, so the W path holds no read of this port's buffer by then.
+  // retired, so the W path holds no read of this port's buffer by then. The
+  // word arrives two cycles after the read and is captured in MSI_WORD.
   assign msi_rd_en   = post_valid && (msi_state == MSI_IDLE) && (kind == POST_MSI) && ring_empty;
   assign msi_rd_half = post_base;
   assign msi_req     = post_valid && (msi_state == MSI_HOLD) && !gate;
@@ -286,6 +288,9 @@ module snd_dma_post
           end
         end
         MSI_READ: begin
+          msi_state <= MSI_WORD;
+        end
+        MSI_WORD: begin
           msi_word  <= rd_word;
           msi_state <= MSI_HOLD;
         end
@@ -296,10 +301,13 @@ module snd_dma_post
             msi_state <= MSI_SENT;
           end
         end
-        default: begin
+        MSI_SENT: begin
           if (msi_done) begin
             msi_state <= MSI_IDLE;
           end
+        end
+        default: begin
+          msi_state <= MSI_IDLE;
         end
       endcase
 

@@ -84,6 +84,12 @@ module snd_dma_wr
   logic    [  MEM_STRB_W-1:0] read_strb;
   logic                       read_last;
   logic    [  POST_IDX_W-1:0] read_entry;
+
+  logic                       align_valid;
+  logic    [      PORT_W-1:0] align_port;
+  logic    [      LANE_W-1:0] align_lane;
+  logic    [  MEM_STRB_W-1:0] align_strb;
+  logic                       align_last;
   logic    [  MEM_DATA_W-1:0] read_line;
   logic    [  MEM_DATA_W-1:0] prev_line;
   logic    [2*MEM_DATA_W-1:0] line_pair;
@@ -173,9 +179,12 @@ module snd_dma_wr
   // Buffer reads, one per W beat
   // ===========================================================================
   // A read is issued only while the skid buffer can take its beat, counting
-  // the read in flight and the beat leaving in this cycle.
+  // both reads in flight and the beat leaving in this cycle. One beat waits in
+  // the skid buffer while two are in flight, so WSKID_DEPTH is 3 for one beat
+  // per cycle.
   assign issue     = order_valid &&
-                     ((SKID_CNT_W + 1)'(skid_count) + (SKID_CNT_W + 1)'(read_valid) <
+                     ((SKID_CNT_W + 1)'(skid_count) + (SKID_CNT_W + 1)'(read_valid) +
+                      (SKID_CNT_W + 1)'(align_valid) <
                       (SKID_CNT_W + 1)'(WSKID_DEPTH) + (SKID_CNT_W + 1)'(w_load));
   assign beat_last = (beat == order.cmd.beats_m1);
   assign order_pop = issue && beat_last;
@@ -235,35 +244,62 @@ module snd_dma_wr
     end
   end
 
+  // An entry is marked read out once its last read has been made, while its
+  // data is still on the way. The space it frees is written again only after
+  // the free has passed through the posted queue and RX, well after the
+  // read data has been registered.
+  always_comb begin
+    readout_valid            = '0;
+    readout_valid[read_port] = read_valid && read_last;
+  end
+  assign readout_entry = read_entry;
+
+  // ===========================================================================
+  // Read data stage
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_valid <= 1'b0;
+      align_port  <= '0;
+      align_lane  <= '0;
+      align_strb  <= '0;
+      align_last  <= 1'b0;
+    end else begin
+      align_valid <= read_valid;
+      if (read_valid) begin
+        align_port <= read_port;
+        align_lane <= read_lane;
+        align_strb <= read_strb;
+        align_last <= read_last;
+      end
+    end
+  end
+
   // ===========================================================================
   // Realignment into the skid buffer
   // ===========================================================================
   // Payload sits packed from the buffer half, so each beat joins the line just
   // read with the previous one. Beat 0 takes garbage below its first lane,
-  // and a last beat without a read takes the held RAM output from the first
-  // lane up. Neither carries a strobe.
-  assign read_line = rd_data[read_port];
+  // and a last beat without a read takes the held read data from the first
+  // lane up. Neither carries a strobe. The held data is still the previous
+  // beat's line, because the read data of the port changes only two cycles
+  // after its next read, which comes after the beat without a read.
+  assign read_line = rd_data[align_port];
   assign line_pair = {read_line, prev_line};
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
+    if (align_valid) begin
       prev_line <= read_line;
     end
   end
 
   always_comb begin
     skid_in      = '0;
-    skid_in.port = read_port;
-    skid_in.data = line_pair[32*(6'd8-6'(read_lane))+:MEM_DATA_W];
-    skid_in.strb = read_strb;
-    skid_in.last = read_last;
+    skid_in.port = align_port;
+    skid_in.data = line_pair[32*(6'd8-6'(align_lane))+:MEM_DATA_W];
+    skid_in.strb = align_strb;
+    skid_in.last = align_last;
   end
-
-  always_comb begin
-    readout_valid            = '0;
-    readout_valid[read_port] = read_valid && read_last;
-  end
-  assign readout_entry = read_entry;
 
   snd_fifo #(
       .WIDTH($bits(wbeat_t)),
@@ -272,7 +308,7 @@ module snd_dma_wr
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (read_valid),
+      .in_valid (align_valid),
       .in_ready (skid_in_ready),
       .in_data  (skid_in),
       .out_valid(skid_valid),

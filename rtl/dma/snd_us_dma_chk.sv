@@ -7,7 +7,8 @@ module snd_us_dma_chk
   import snd_pkg::*;
   import snd_dma_pkg::*;
 #(
-    parameter int RD_IDX_W = $clog2(DRD_RING)
+    parameter int RD_IDX_W   = $clog2(DRD_RING),
+    parameter int SKID_CNT_W = $clog2(WSKID_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,6 +81,8 @@ module snd_us_dma_chk
     input logic [              2:0]                     order_count,
     input logic                                         skid_push,
     input logic                                         skid_in_ready,
+    input logic [   SKID_CNT_W-1:0]                     skid_count,
+    input logic                                         skid_read,
     input logic [    NUM_PORTS-1:0]                     beat_push,
     input logic [    NUM_PORTS-1:0]                     beat_in_ready,
     input logic [    NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beat_count,
@@ -565,6 +568,17 @@ module snd_us_dma_chk
   a_skid_push :
   assert property (@(posedge clk) disable iff (!rst_n) skid_push |-> skid_in_ready);
 
+  // Both buffer reads in flight hold a place in the skid buffer
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(skid_count) + int'(skid_read) + int'(skid_push)) <= WSKID_DEPTH);
+
+  // A burst's payload is whole in the posted buffer before its AW, so its W
+  // beats follow each other without a gap
+  a_w_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && m_axi_wready && !m_axi_wlast |=> m_axi_wvalid);
+
 endmodule
 
 bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
@@ -629,8 +643,10 @@ bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
     .resp_count        ({g_post[1].u_post.resp_count, g_post[0].u_post.resp_count}),
     .resp_push         (wr_cmd_taken),
     .order_count       (u_wr.order_count),
-    .skid_push         (u_wr.read_valid),
+    .skid_push         (u_wr.align_valid),
     .skid_in_ready     (u_wr.skid_in_ready),
+    .skid_count        (u_wr.skid_count),
+    .skid_read         (u_wr.read_valid),
     .beat_push         (beat_push),
     .beat_in_ready     ({g_read[1].u_cplout.beat_in_ready, g_read[0].u_cplout.beat_in_ready}),
     .beat_count        ({g_read[1].u_cplout.beat_count, g_read[0].u_cplout.beat_count}),
