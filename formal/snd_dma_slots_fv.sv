@@ -280,6 +280,36 @@ module snd_dma_slots_fv
     end
   end
 
+  // ===========================================================================
+  // Beats of port 0 against their staging reads
+  // ===========================================================================
+  // The staging read data comes two cycles after its read. Every read but the
+  // priming one pushes one data beat then, and the port stays busy meanwhile.
+  logic read_beat;
+  logic read_one;
+  logic read_two;
+
+  assign read_beat = stage_rd_en && !u_cplgen.run_prime && (stage_rd_line[STAGE_LINE_W-1] == 1'b0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_one <= 1'b0;
+      read_two <= 1'b0;
+    end else begin
+      read_one <= read_beat;
+      read_two <= read_one;
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert ((beat_push[0] && u_cplgen.out_data) == read_two);
+      if (read_beat || read_one || read_two || beat_push[0]) begin
+        assert (engine_busy[0]);
+      end
+    end
+  end
+
 `ifdef SND_FV_COVER
   // ===========================================================================
   // Reach of the reduced slots
@@ -302,6 +332,7 @@ module snd_dma_slots_fv
       cover (wrapped && (used == PTR_W'(SLOTS)));
       cover (wrapped && slot_release[0] && (used == PTR_W'(1)));
       cover (wrapped && drain_free && (in_flight != '0));
+      cover (beat_push[0] && u_cplgen.out_data && !beat_data.sop);
     end
   end
 

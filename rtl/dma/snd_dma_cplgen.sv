@@ -59,18 +59,27 @@ module snd_dma_cplgen
   logic     [      SLOT_W-1:0]                     read_slot;
   logic     [  TLP_KEEP_W-1:0]                     run_keep;
 
+  logic                                            fetch_valid;
+  logic                                            fetch_read;
+  logic                                            fetch_data;
+  logic     [      PORT_W-1:0]                     fetch_port;
+  logic     [             2:0]                     fetch_offset;
+  logic     [  TLP_KEEP_W-1:0]                     fetch_keep;
+  logic                                            fetch_sop;
+  logic                                            fetch_eop;
+  logic                                            fetch_last;
+
   logic                                            out_valid;
   logic                                            out_read;
   logic                                            out_data;
   logic     [      PORT_W-1:0]                     out_port;
-  logic     [             2:0]                     out_offset;
+  logic     [             3:0]                     out_pick;
   logic     [  TLP_KEEP_W-1:0]                     out_keep;
   logic                                            out_sop;
   logic                                            out_eop;
   logic                                            out_last;
   logic     [  MEM_DATA_W-1:0]                     prev_line;
   logic     [2*MEM_DATA_W-1:0]                     line_pair;
-  logic     [             3:0]                     pick;
 
   // ===========================================================================
   // Start of a completion
@@ -186,38 +195,67 @@ module snd_dma_cplgen
   // ===========================================================================
   // Beat assembly
   // ===========================================================================
+  // The staging read data arrives two cycles after its read, so every beat,
+  // with data or without, passes a fetch stage and an output stage. A beat
+  // without data taking a shorter path would collide with the last data beat
+  // of the completion before it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
-      out_read   <= 1'b0;
-      out_data   <= 1'b0;
-      out_port   <= '0;
-      out_offset <= '0;
-      out_keep   <= '0;
-      out_sop    <= 1'b0;
-      out_eop    <= 1'b0;
-      out_last   <= 1'b0;
+      fetch_valid  <= 1'b0;
+      fetch_read   <= 1'b0;
+      fetch_data   <= 1'b0;
+      fetch_port   <= '0;
+      fetch_offset <= '0;
+      fetch_keep   <= '0;
+      fetch_sop    <= 1'b0;
+      fetch_eop    <= 1'b0;
+      fetch_last   <= 1'b0;
     end else begin
-      out_read <= run;
+      fetch_read <= run;
       if (start && !start_cmd.data) begin
-        out_valid  <= 1'b1;
-        out_data   <= 1'b0;
-        out_port   <= start_port;
-        out_offset <= '0;
-        out_keep   <= start_cmd.zero ? TLP_KEEP_W'(1) : '0;
-        out_sop    <= 1'b1;
-        out_eop    <= 1'b1;
-        out_last   <= start_cmd.last;
+        fetch_valid  <= 1'b1;
+        fetch_data   <= 1'b0;
+        fetch_port   <= start_port;
+        fetch_offset <= '0;
+        fetch_keep   <= start_cmd.zero ? TLP_KEEP_W'(1) : '0;
+        fetch_sop    <= 1'b1;
+        fetch_eop    <= 1'b1;
+        fetch_last   <= start_cmd.last;
       end else begin
-        out_valid  <= run && !run_prime;
-        out_data   <= 1'b1;
-        out_port   <= run_port;
-        out_offset <= run_first[2:0];
-        out_keep   <= run_keep;
-        out_sop    <= run_sop;
-        out_eop    <= run_eop;
-        out_last   <= run_last && run_eop;
+        fetch_valid  <= run && !run_prime;
+        fetch_data   <= 1'b1;
+        fetch_port   <= run_port;
+        fetch_offset <= run_first[2:0];
+        fetch_keep   <= run_keep;
+        fetch_sop    <= run_sop;
+        fetch_eop    <= run_eop;
+        fetch_last   <= run_last && run_eop;
       end
+    end
+  end
+
+  // Output stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_read  <= 1'b0;
+      out_data  <= 1'b0;
+      out_port  <= '0;
+      out_pick  <= '0;
+      out_keep  <= '0;
+      out_sop   <= 1'b0;
+      out_eop   <= 1'b0;
+      out_last  <= 1'b0;
+    end else begin
+      out_valid <= fetch_valid;
+      out_read  <= fetch_read;
+      out_data  <= fetch_data;
+      out_port  <= fetch_port;
+      out_pick  <= (fetch_offset > 3'd4) ? 4'(fetch_offset) : 4'(fetch_offset) + 4'd8;
+      out_keep  <= fetch_keep;
+      out_sop   <= fetch_sop;
+      out_eop   <= fetch_eop;
+      out_last  <= fetch_last;
     end
   end
 
@@ -228,11 +266,10 @@ module snd_dma_cplgen
   end
 
   assign line_pair = {stage_rd_data, prev_line};
-  assign pick      = (out_offset > 3'd4) ? 4'(out_offset) : 4'(out_offset) + 4'd8;
 
   always_comb begin
     beat_data           = '0;
-    beat_data.data      = out_data ? line_pair[32*pick+:TLP_DATA_W] : '0;
+    beat_data.data      = out_data ? line_pair[32*out_pick+:TLP_DATA_W] : '0;
     beat_data.keep      = out_keep;
     beat_data.sop       = out_sop;
     beat_data.eop       = out_eop;
@@ -241,11 +278,12 @@ module snd_dma_cplgen
     beat_push[out_port] = out_valid;
   end
 
+  // Every beat from its read until its push
   always_comb begin
     busy           = '0;
     busy[run_port] = run;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (out_valid && (out_port == PORT_W'(p))) begin
+      if ((fetch_valid && (fetch_port == PORT_W'(p))) || (out_valid && (out_port == PORT_W'(p)))) begin
         busy[p] = 1'b1;
       end
     end

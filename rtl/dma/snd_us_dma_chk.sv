@@ -89,6 +89,12 @@ module snd_us_dma_chk
     input logic [    NUM_PORTS-1:0]                     hdr_valid,
     input logic [    NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_count,
 
+    // Staging reads of the beat engine
+    input logic              stage_rd_en,
+    input logic [PORT_W-1:0] stage_rd_port,
+    input logic              stage_rd_prime,
+    input logic              beat_has_data,
+
     // Staging slots
     input logic     [NUM_PORTS-1:0][        SLOT_W-1:0] ar_slot,
     input logic     [NUM_PORTS-1:0]                     r_valid,
@@ -559,6 +565,39 @@ module snd_us_dma_chk
     assert property (@(posedge clk) disable iff (!rst_n) planned == (SLOT_W + 1)'(pending));
   end
 
+  // ===========================================================================
+  // Staging reads of the beat engine
+  // ===========================================================================
+  // The staging read data is registered behind the RAM, so a data beat is
+  // pushed exactly two cycles after the read of its last line. The priming
+  // read of a completion pushes no beat. The reads are delayed in registers
+  // that a reset clears, because a reset in between also clears the beat.
+  localparam int STAGE_RD_LATENCY = 2;
+
+  logic beat_read;
+
+  assign beat_read = stage_rd_en && !stage_rd_prime;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stage_rd
+    logic [STAGE_RD_LATENCY-1:0] read_delay;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_delay <= '0;
+      end else begin
+        read_delay <= {read_delay[STAGE_RD_LATENCY-2:0], beat_read && (stage_rd_port == PORT_W'(p))};
+      end
+    end
+
+    a_cpl_beat_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_delay[STAGE_RD_LATENCY-1] |-> beat_push[p] && beat_has_data);
+
+    a_cpl_read_before_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      beat_push[p] && beat_has_data |-> read_delay[STAGE_RD_LATENCY-1]);
+  end
+
   a_order_depth :
   assert property (@(posedge clk) disable iff (!rst_n) order_count <= 3'(WORDER_DEPTH));
 
@@ -639,6 +678,10 @@ bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
     .hdr_pop           (hdr_pop),
     .hdr_valid         ({g_read[1].u_cplout.hdr_valid, g_read[0].u_cplout.hdr_valid}),
     .hdr_count         ({g_read[1].u_cplout.hdr_count, g_read[0].u_cplout.hdr_count}),
+    .stage_rd_en       (stage_rd_en),
+    .stage_rd_port     (stage_rd_line[STAGE_LINE_W-1-:PORT_W]),
+    .stage_rd_prime    (u_cplgen.run_prime),
+    .beat_has_data     (u_cplgen.out_data),
     .ar_slot           (ar_slot),
     .r_valid           (r_valid),
     .r_slot            (r_slot),
