@@ -12,7 +12,8 @@ changed for every one. A second reading of the architecture and the
 requirements gave findings DR-15 to DR-20, which were settled in the
 specification before the affected units were written. A review of the RTL
 against the SRAM macros, the specification text and power-up state gave
-findings DR-21 to DR-25.
+findings DR-21 to DR-25. A review of the RTL against the unit layouts and
+the known issues gave findings DR-26 to DR-28.
 
 2. Findings
 ===========
@@ -239,3 +240,39 @@ finding, and its state in the latest run of ``make test``.
        (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite
        of that revision (111 cases) passed with ``SND_RAND_RESET`` at 0, 1
        and 2. The 161 cases of this revision run at 2 only.
+   * - DR-26
+     - The staging RAM and the posted buffer drove their read data straight
+       from the macros (6.7 ns read access at the slow corner) out of their
+       units into the dword shifters of the completion engine and the DMA
+       write path. The unit layouts passed only with 4.0 ns of outside delay
+       at both ends, which adds up to more than the 12.5 ns cycle.
+     - timing closure on silicon
+     - Both RAMs register their read data in their own unit, and the readers
+       take it two cycles after the read through one more pipeline stage.
+       The W skid buffer grows from two to three beats, so W still streams
+       back to back. Section 13 of the specification gives the rule.
+     - ``test_rates.memwr_rate_256``, ``test_rates.memwr_rate_128``,
+       ``test_rates.memwr_rate_unaligned``, ``test_rates.completion_rate``,
+       ``targets.streaming_dma``, the checker assertions on W streaming and
+       on the completion beat two cycles after its read, the proofs
+       ``dma_slots`` and ``dma_reach``, and the port slack of every layout
+       unit in ``make synth``; passes in ``make test`` and ``make formal``
+   * - DR-27
+     - Eleven of the passing unit layouts had been made with earlier repair
+       settings and constraints, so they did not show that the committed
+       configuration closes.
+     - sign-off
+     - Every unit is laid out again with the committed configuration and
+       constraints.
+     - ``make pnr`` of every unit, read by ``syn/pnr_check.py``
+   * - DR-28
+     - No device sat below the link models, so every Type 1 configuration
+       request of the tests was answered UR and a successful Type 1
+       completion was never exercised.
+     - test gap
+     - A cocotbext-pcie switch with an endpoint below each downstream port
+       sits behind port 0, and the same enumeration script runs through
+       cocotbext-pcie's own root complex for comparison.
+     - ``test_type1.type1_through_switch``,
+       ``test_rc_compare.compare_switch_with_library_rc``; passes in
+       ``make test``
