@@ -112,8 +112,14 @@ synth:
 	  WORK_HOME=$(SYN_WORK) NUM_CORES=$(JOBS) synth
 	for corner in slow fast; do \
 	  SND_CORNER=$$corner SND_NETLIST=$(SYN_NET) SND_SDC=$(abspath syn/snd_rc.sdc) \
-	  SND_SRAM_MACROS="$(SYN_MACROS)" sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta_$$corner.log || exit 1; \
-	  grep -E "^(corner|worst|macro|failing (max|min) endpoints [0-9])" $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  SND_SRAM_MACROS="$(SYN_MACROS)" SND_UNITS="$(PNR_UNITS)" \
+	  sta -no_init -exit syn/sta.tcl > $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  grep -E "^(corner|worst|macro|failing (max|min) endpoints [0-9]|unit )" $(SYN_WORK)/sta_$$corner.log || exit 1; \
+	  awk -v units="$(PNR_UNITS)" ' \
+	    $$1 == "unit" { seen[$$2] = 1; if ($$5 !~ /^[0-9]+\.[0-9]+$$/ || $$7 !~ /^[0-9]+\.[0-9]+$$/) bad++ } \
+	    END { for (i = split(units, list); i > 0; i--) if (!(list[i] in seen)) missing++; \
+	          if (bad + missing) printf "unit ports: %d missing, %d negative or unparsed\n", missing, bad; \
+	          exit bad + missing > 0 }' $(SYN_WORK)/sta_$$corner.log || exit 1; \
 	done
 	@grep -E "Chip area|cells$$" $(SYN_WORK)/reports/ihp-sg13g2/snd_rc/base/synth_stat.txt | tail -2
 	@$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py $(dir $(SYN_NET))mem.json | grep -E "^- "

@@ -63,6 +63,33 @@ reads, parses every line of them, and finds no unrouted net, no router DRC
 violation and no negative setup or hold slack at either corner. The route
 log must end with the same violation count as the DRC report.
 
+The worst setup slack in ns of the paths that enter and leave each unit
+through its ports, taken over both instances of a per-port unit, is given in
+the following table as ``make synth`` measured it at the slow corner on the
+whole block before placement.
+
+===========  ==========  ===========
+Unit         Slack in    Slack out
+===========  ==========  ===========
+dma_rd       5.777       5.777
+host_np      4.760       4.760
+host_resp    2.348       2.348
+host_decode  4.200       4.100
+dma_cplgen   2.833       2.833
+dma_post     3.981       3.818
+cont         5.842       3.510
+host_wq      5.105       4.990
+regs         3.860       2.833
+dma_wr       5.651       5.651
+dma_cplout   3.336       4.851
+rx           3.981       3.981
+host_rd      4.021       4.021
+sched        2.893       4.851
+host_wr      4.816       4.165
+tracker      3.510       2.348
+dma_rdq      2.833       2.833
+===========  ==========  ===========
+
 2. Floorplan
 ============
 

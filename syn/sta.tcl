@@ -102,6 +102,65 @@ foreach delay {max min} {
   }
 }
 
+# -----------------------------------------------------------------------------
+# Setup slack through the ports of each layout unit
+# -----------------------------------------------------------------------------
+# Instances of every unit in PNR_UNITS, with %p standing for each port
+set ports {0 1}
+set unit_instances {
+  regs         {u_regs}
+  cont         {u_containment}
+  sched        {g_port[%p].u_ds_sched}
+  tracker      {g_port[%p].u_cpl_tracker}
+  rx           {g_port[%p].u_rx_check}
+  dma_post     {u_us_dma/g_post[%p].u_post}
+  dma_wr       {u_us_dma/u_wr}
+  dma_rdq      {u_us_dma/g_read[%p].u_rdq}
+  dma_rd       {u_us_dma/u_rd}
+  dma_cplgen   {u_us_dma/u_cplgen}
+  dma_cplout   {u_us_dma/g_read[%p].u_cplout}
+  host_decode  {u_host_bridge/u_ar_decode u_host_bridge/u_aw_decode}
+  host_rd      {u_host_bridge/g_port[%p].u_rd}
+  host_wq      {u_host_bridge/g_port[%p].u_wq}
+  host_np      {u_host_bridge/g_port[%p].u_np}
+  host_wr      {u_host_bridge/u_wr}
+  host_resp    {u_host_bridge/u_resp}
+}
+
+proc slack_through {pins} {
+  if {[llength $pins] == 0} { return none }
+  set worst none
+  foreach path [find_timing_paths -through $pins -path_delay max -group_path_count 1] {
+    set slack [get_property $path slack]
+    if {$worst eq "none" || $slack < $worst} { set worst $slack }
+  }
+  if {$worst eq "none"} { return none }
+  return [format %.3f $worst]
+}
+
+foreach unit $::env(SND_UNITS) {
+  set instances {}
+  if {[dict exists $unit_instances $unit]} {
+    foreach instance [dict get $unit_instances $unit] {
+      if {[string match *%p* $instance]} {
+        foreach port $ports { lappend instances [string map [list %p $port] $instance] }
+      } else {
+        lappend instances $instance
+      }
+    }
+  }
+  if {$instances eq {}} { set instances none }
+
+  foreach instance $instances {
+    # Clock and reset pins carry no timed data path.
+    set pattern [string map {[ \\[ ] \\]} $instance]/*
+    set inputs  [get_pins -quiet -filter "direction == input && name != clk && name != rst_n" $pattern]
+    set outputs [get_pins -quiet -filter "direction == output" $pattern]
+    puts [format "unit %-11s %-34s in %8s out %8s" $unit $instance \
+      [slack_through $inputs] [slack_through $outputs]]
+  }
+}
+
 report_checks -path_delay max -fields {fanout} -digits 3
 report_checks -path_delay min -digits 3
 check_setup -verbose
