@@ -30,6 +30,9 @@ case $harness in
       rtl/lib/snd_rr_arb.sv rtl/tracker/snd_cpl_free_list.sv dv/mutants/proof/snd_cpl_ring_stub.sv
       rtl/tracker/snd_cpl_tracker.sv)
     ;;
+  snd_dma_rdq_eq)
+    sources=(rtl/pkg/snd_pkg.sv rtl/dma/snd_dma_pkg.sv rtl/dma/snd_dma_rdq.sv)
+    ;;
   *)
     echo "prove.sh: unknown harness $harness"
     exit 1
