@@ -62,7 +62,7 @@ package snd_dma_pkg;
   localparam int RD_LEN_W = 11;
   localparam int BC_W = 13;
   localparam int CPL_DW_W = 7;
-  localparam int CPL_BEATS = 16;
+  localparam int CPL_BEATS = 24;
   localparam int CPL_BEAT_CNT_W = 5;
   localparam int CPL_HDRS = 4;
   localparam int CPL_HDR_CNT_W = 3;
