@@ -407,12 +407,16 @@ receive checker never overfills the read ring. The harness records the slots
 held (from the AR or the stand-in taken while gated, to the release) and in
 flight (from the AR to RLAST), and the frees granted to the beat engine and
 not yet returned. As for the host bridge, the harness holds the immediate
-forms of the checker's slot rules. ``dma_slots`` closes by induction of
+forms of the checker's slot rules. It also requires that every data beat of
+port 0 is pushed exactly two cycles after its staging read, the latency of
+the registered staging read data, and that the port's busy output stays high
+from the read to the push. ``dma_slots`` closes by induction of
 depth 2, and so does ``dma_shipped`` at the shipped sizes. ``dma_reach``
 shows at the reduced sizes a drain release at step 4, all slots held at
 step 7, all held again after a wrap and a drain release while another slot
 is in flight at step 8, a release of two slots by the beat engine at step
-9, and a release after a wrap at step 13.
+9, a release after a wrap at step 13, and two data beats of one completion
+in a row at step 10.
 
 4. Environment
 ==============

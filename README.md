@@ -44,7 +44,7 @@ unit layouts each have their own document under `doc/`.
 |---|---|
 | Host MemWr through two windows per port, split at MPS and at illegal byte enables, early B | tested at top level |
 | Host MRd split at MRRS, completions reassembled in a 4 KB ring per port, R cut through per completion | tested at top level |
-| ECAM CfgRd and CfgWr, Type 0 and Type 1, CRS visibility and retry | tested at top level |
+| ECAM CfgRd and CfgWr, Type 0 and Type 1, CRS visibility and retry, enumeration through a switch to the endpoints below it | tested at top level |
 | Downstream ordering table with sticky stamps, RO for completions, credit gating with the modulo rule | tested at top level and in the scheduler unit testbench |
 | 32 tag values, 16 in flight, per-tag timers on a 1 us tick, quarantine of timed-out values | tested at top level and in the tracker unit testbench |
 | Receive checks (format, length, 4 KB, MPS, byte enables, poison, overflow), posted buffer and credit return | tested at top level |
@@ -55,7 +55,7 @@ unit layouts each have their own document under `doc/`.
 | APB4 register file and C header `sw/snd_rc_regs.h`, kept equal by a test | tested in the register unit testbench |
 | The same enumeration, MMIO and DMA scripts compared with cocotbext-pcie's own root complex | tested at top level |
 | Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 26 fixed seeds | tested at top level |
-| RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read | tested at top level |
+| RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read. The posted buffer and the staging RAM register their read data in their own unit | tested at top level |
 
 This revision is not a release. A release needs `make pnr` to pass for
 every unit, where rx has no final report yet, and a known-issue list
@@ -166,12 +166,9 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Item | Kind | Reason and best figure |
 |---|---|---|
 | `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 16 of the 17 units pass `syn/pnr_check.py`, and rx has no final report (Sanderling-RC Unit Layouts, sections 4 and 5) |
-| Layout of dma_rd, three attempts | narrow margin | attempt 3 passes with setup +0.098 ns (slow) on the staging read data, which leaves an SRAM macro with no flop before the port; attempt 2 missed hold at two SRAM data pins by 0.142 ns before the macro units repaired hold with a 0.4 ns margin; a register on the staging read data is not built |
 | Layout of rx, two attempts | no final report | attempt 2 met setup with +0.00 ns (slow) after global routing and had reached 0 routing violations, and was in antenna repair when this revision was made; attempt 1 missed setup by 0.64 ns after global routing because its output nets detoured around 1,917 pins crowded beside a 600 um band |
-| Output path of rx | narrow margin | `post_rd_data` leaves the SRAM macros through one multiplexer to the port, and that path sets the setup slack of rx (-0.07 ns after clock tree synthesis, +0.00 ns after global routing in attempt 2); a register before the port would add a cycle to the posted-buffer read and is not built |
 | Unit port budgets | method limit | unit ports are timed against the ideal clock while the unit's flops sit behind 0.9 to 1.6 ns of clock tree, so outputs lose that latency and inputs need about 1 ns of hold delay; budgets from the timing of the whole block are not built. The passing runs of eleven units were made with earlier repair settings and were not repeated with the current configuration |
 | Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,450 and 1,472 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units without a final report have no figure |
-| Type 1 configuration requests | test limit | no device sits below the link models, so every Type 1 request of the tests is answered UR; a successful Type 1 completion is not exercised |
 | Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data; software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
 | Proof time of `host_shipped` | load-dependent margin | the shipped-size read-table proof took 176 s of its 330 s limit with two proofs at a time at a load near 16, and 314 s with four at a time at a load near 19 in the CI run of the previous revision; a slower or busier CI machine can time it out, which fails `make formal` |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`); the step to the AXI pins is checked by always-on assertions in every simulation, not proved |
