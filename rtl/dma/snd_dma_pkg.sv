@@ -63,7 +63,7 @@ package snd_dma_pkg;
   localparam int BC_W = 13;
   localparam int CPL_DW_W = 7;
   localparam int CPL_BEATS = 24;
-  localparam int CPL_BEAT_CNT_W = 5;
+  localparam int CPL_BEAT_CNT_W = $clog2(CPL_BEATS + 1);
   localparam int CPL_HDRS = 4;
   localparam int CPL_HDR_CNT_W = 3;
   localparam int AR_LEN_W = 4;

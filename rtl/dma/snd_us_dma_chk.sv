@@ -92,6 +92,11 @@ module snd_us_dma_chk
     input logic [    NUM_PORTS-1:0]                     hdr_valid,
     input logic [    NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_count,
 
+    // Registered RAM read data
+    input logic [NUM_PORTS-1:0]                 post_rd_en,
+    input logic [NUM_PORTS-1:0][MEM_DATA_W-1:0] post_rd_data,
+    input logic [ MEM_DATA_W-1:0]               stage_rd_data,
+
     // Staging reads of the beat engine
     input logic              stage_rd_en,
     input logic [PORT_W-1:0] stage_rd_port,
@@ -601,6 +606,20 @@ module snd_us_dma_chk
       beat_push[p] && beat_has_data |-> read_delay[STAGE_RD_LATENCY-1]);
   end
 
+  // The posted buffer and the staging RAM register their read data in their
+  // own units. New data appears exactly two cycles after a read and is held
+  // until the next one, which ties the readers' two-cycle pipelines to the
+  // registers behind the RAMs.
+  a_stage_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$stable(stage_rd_data) |-> $past(stage_rd_en, STAGE_RD_LATENCY));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_post_rd
+    a_post_data_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable(post_rd_data[p]) |-> $past(post_rd_en[p], STAGE_RD_LATENCY));
+  end
+
   a_order_depth :
   assert property (@(posedge clk) disable iff (!rst_n) order_count <= 3'(WORDER_DEPTH));
 
@@ -696,6 +715,9 @@ bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
     .hdr_count         ({g_read[1].u_cplout.hdr_count, g_read[0].u_cplout.hdr_count}),
     .stage_rd_en       (stage_rd_en),
     .stage_rd_port     (stage_rd_line[STAGE_LINE_W-1-:PORT_W]),
+    .post_rd_en        (post_rd_en),
+    .post_rd_data      (post_rd_data),
+    .stage_rd_data     (stage_rd_data),
     .stage_rd_prime    (u_cplgen.run_prime),
     .beat_has_data     (u_cplgen.out_data),
     .ar_slot           (ar_slot),
