@@ -1,6 +1,6 @@
 # =============================================================================
 # Makefile
-# Lint, test, elaboration and model targets
+# Build, check, proof and layout targets
 # =============================================================================
 
 PYTHON    ?= python3

@@ -149,17 +149,20 @@ dma_slots      ``snd_dma_rdq``,     With 4 slots and a 4-entry read ring, a     
                                     but never both, and a completion reads      ``a_slot_read_held``,
                                     only held slots whose data is in. Held      ``a_slot_window``,
                                     slots are exactly those between the free    ``a_slot_done``,
-                                    and allocation pointers.                    ``a_slot_consumed``,
-                                                                                ``a_slot_pending``,
-                                                                                ``a_arid_free``,
-                                                                                ``a_rid_busy``
+                                    and allocation pointers. Every data beat    ``a_slot_consumed``,
+                                    is pushed exactly two cycles after its      ``a_slot_pending``,
+                                    staging read, with the port busy in         ``a_arid_free``,
+                                    between.                                    ``a_rid_busy``,
+                                                                                ``a_cpl_beat_after_read``,
+                                                                                ``a_cpl_read_before_beat``
 dma_shipped    ``snd_dma_rdq``,     As ``dma_slots`` at the shipped sizes of    as ``dma_slots``
                ``snd_dma_cplgen``   16 slots and a 32-entry read ring.
 dma_reach      ``snd_dma_rdq``,     Cover: all slots held, full again after a   none
                ``snd_dma_cplgen``   wrap, a release of two slots by the beat
                                     engine, a drain release, a drain release
-                                    while another slot is in flight, and a
-                                    release after a wrap.
+                                    while another slot is in flight, a
+                                    release after a wrap, and two data beats
+                                    of one completion in a row.
 cont_bound     ``snd_containment``  From its ports only: gated and inactive in  ``a_gate_after_trigger``,
                                     the cycle after a trigger, flushed in the   ``a_gate_is_state``,
                                     cycle after a surprise link down, gated     ``a_flush_pulse``,
@@ -180,14 +183,14 @@ The scheduler takes the sizes of its queues as parameters. The harness
 sets them as given in the following table. Completions are not queued in
 the scheduler, so they have no size.
 
-=================  =======  ================  ============================
+=================  =======  ================  ==============================
 Parameter          Shipped  ``sched_credit``  ``sched_order``, ``sched_chk``
                                               and ``sched_reach``
-=================  =======  ================  ============================
+=================  =======  ================  ==============================
 ``P_DEPTH``        16       16                2
 ``P_DATA_LINES``   64       64                4
 ``NP_DEPTH``       16       16                2
-=================  =======  ================  ============================
+=================  =======  ================  ==============================
 
 The parameters change only queue depths, pointer widths and the number of
 data lines. The stamps, sticky fence bits and credit checks do not depend

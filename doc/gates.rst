@@ -14,15 +14,15 @@ kept in the repository.
 
 The models used are listed in the following table.
 
-==================  ===================================================  ==========================================
+==================  ===================================================  ===========================================
 Part                Model                                                Notes
-==================  ===================================================  ==========================================
+==================  ===================================================  ===========================================
 Standard cells      ``sg13g2_stdcell.v`` and ``sg13g2_udp.v``            compiled with ``-gno-specify``, zero delay
 SRAM macros         the PDK's ``RM_IHPSG13_2P_64x32_c2``,                compiled with ``FUNCTIONAL`` defined, which
                     ``RM_IHPSG13_2P_256x32_c2_bm_bist`` and              selects the behavioral core without its
                     ``RM_IHPSG13_2P_512x32_c2_bm_bist`` models           timing checks
 Macro collisions    ``dv/gate/snd_gate_sram_monitor.sv``                 see below
-==================  ===================================================  ==========================================
+==================  ===================================================  ===========================================
 
 The PDK macro model returns the old word when port A writes the line that
 port B reads in the same cycle. The macro does not promise that result, so
@@ -33,8 +33,8 @@ prints each wrapper's count of these cycles. It reaches the wrappers by
 their instance paths in the netlist, so a change of hierarchy stops the
 compile instead of passing silently.
 
-The simulation is functional only. Timing is covered by static timing
-analysis, and no SDF is annotated.
+The simulation is functional only. Timing is left to static timing analysis
+(section 2), and no SDF is annotated.
 
 2. Synthesized Netlist
 ======================
@@ -47,13 +47,13 @@ with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
 sections 3 and 4 used the netlist of the RTL of commit cdb3ccd, which is
 the RTL of this revision. Its size is given in the following table.
 
-==========================  =============================================
+==========================  ===============================================
 Figure                      Value
-==========================  =============================================
+==========================  ===============================================
 Cells, macros included      281,479
 Chip area                   9.10 mm2 (9,095,329 um2)
 SRAM macros                 40 (24 of 64x32, 8 of 256x32, 8 of 512x32 bits)
-==========================  =============================================
+==========================  ===============================================
 
 The timing of the same netlist is given in the following table.
 

@@ -64,7 +64,8 @@ s_axi_rlast               out     1        last beat
 ---------------
 
 The memory port is an AXI4 master with 256-bit data, 40-bit addresses and
-5-bit IDs. Every burst is INCR with 32-byte beats (AxSIZE 5).
+5-bit IDs. Every burst is INCR with 32-byte beats (AxSIZE 5). Its signals are
+given in the following table.
 
 ========================  ======  =======  =====================================
 Signal                    Dir     Width    Description
@@ -99,8 +100,8 @@ m_axi_rlast               in      1        last beat
 2.3 Register port and interrupts
 --------------------------------
 
-The register port is APB4 with a 12-bit byte address and 32-bit data. The
-interrupt outputs are listed with it.
+The register port is APB4 with a 12-bit byte address and 32-bit data. Its
+signals and the interrupt outputs are given in the following table.
 
 ========================  ======  =======  =====================================
 Signal                    Dir     Width    Description
@@ -224,7 +225,7 @@ CplD   infinite    not counted
 
 Every TLP sent carries TC 0, TD 0, EP 0 and the requester ID programmed for
 its port. Requests carry Attr 0. A MemWr carries tag 0. MRd, CfgRd and CfgWr
-carry a tag value from 0 to 31, and which value is free. A memory request
+carry a free tag value from 0 to 31. A memory request
 uses a 3DW header when its address is below 4 GB and a 4DW header otherwise.
 Completions copy TC and all three attribute bits from the request.
 
@@ -914,8 +915,9 @@ with ``p`` the port).
 A line is written again only after the reader is done with it in every RAM,
 because each writer waits for free space that the reader returns.
 
-The macros need about 6.7 ns from the clock to valid read data at the slow
-corner, which leaves little of the 12.5 ns cycle for logic behind them. The
+The read access of the SRAM macros takes about 6.7 ns at the slow corner in
+the PDK's timing model, which leaves little of the 12.5 ns cycle for logic
+behind them. The
 posted buffer and the staging RAM therefore register their read data in the
 unit that holds them, and their readers (the DMA write path, the MSI path and
 the completion engine) take it two cycles after the read. The register holds

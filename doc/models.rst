@@ -147,9 +147,9 @@ of one tag's quarantine, a flush, a relink and RREADY. The stages are
 applied in the order given in the following table, so that a stage sees what
 the stages above it wrote in the same cycle.
 
-=====  ======================  ============================================
+=====  ======================  =============================================
 Order  Stage                   Action
-=====  ======================  ============================================
+=====  ======================  =============================================
 1      Allocation              AR takes a read-table entry and the free list
                                head
 2      TX                      the oldest unsent MRd leaves and its timer
@@ -178,7 +178,7 @@ Order  Stage                   Action
                                free list once no RX TLP is in progress
 12     R load                  the R output register loads the next line of
                                the oldest read, fed from the release stage
-=====  ======================  ============================================
+=====  ======================  =============================================
 
 3.2 Sizes
 ---------

@@ -297,7 +297,7 @@ hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
 ``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 12 of the
 42 error and trigger pairs of ``snd_containment_cov``.
 
-Beyond the fixed seeds, 420 further seeds were each run once with
+Beyond the fixed seeds, further seeds were each run once with
 ``python3 dv/test_top.py --sim`` on the revision before the fix below:
 random_errors 1001 to 1180, random_traffic 1001 to 1120 and
 reset_pulses_under_traffic 1001 to 1060. Every seed passed except
