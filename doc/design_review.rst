@@ -39,7 +39,7 @@ finding, and its state in the latest run of ``make test``.
      - ordering, false containment
      - Acceptance at the last beat is separate from release to R, which
        alone waits on the fence. One pending release per tag.
-     - ``test_tracker_paths.fence_before_split_completions``; passes in ``make test``
+     - ``test_tracker_paths.fence_before_split_completions``. Passes in ``make test``.
    * - DR-02
      - A message retired before an older unacknowledged write moved the
        posted count past it, and a poisoned write that was counted but
@@ -47,28 +47,28 @@ finding, and its state in the latest run of ``make test``.
      - ordering, deadlock
      - Only TLPs released after their checks are counted, retirement is in
        arrival order, and INTx messages are fenced like MSI.
-     - ``test_fences.dr02_slow_write_then_fenced_traffic``, ``test_fences.msi_behind_message_and_dropped_write``, ``test_errors.poisoned_write_then_msi``; passes in ``make test``
+     - ``test_fences.dr02_slow_write_then_fenced_traffic``, ``test_fences.msi_behind_message_and_dropped_write``, ``test_errors.poisoned_write_then_msi``. Passes in ``make test``.
    * - DR-03
      - A 2 KB read with RREADY held low while later reads reuse its tags
        lost its progress with the tag and waited forever.
      - hang
      - Read progress is kept per completion-ring line by the R engine, and a
        tag is freed only after its final completion is released.
-     - ``test_tracker_paths.tag_reuse_with_rready_low``; passes in ``make test``
+     - ``test_tracker_paths.tag_reuse_with_rready_low``. Passes in ``make test``.
    * - DR-04
      - A device still loading answered Vendor ID reads with CRS, and an
        all-ones answer made software record an empty slot.
      - protocol, device lost
      - CRS visibility returns 0001h for a Vendor ID read. Other CRS answers
        are retried after at least one tick up to the retry count, then UR.
-     - ``test_tracker_paths.crs_visibility_and_retries``, ``config_requests.ecam_crs``; passes in ``make test``
+     - ``test_tracker_paths.crs_visibility_and_retries``, ``config_requests.ecam_crs``. Passes in ``make test``.
    * - DR-05
      - A two-beat read answered by one completion beat reached RLAST in
        cycle 5 through a serial RX, lookup, commit and R register path.
      - target miss
      - Lookup on the first beat, acceptance and release at the last, R fed
        from the release, and short bursts hold the R channel to RLAST.
-     - ``targets.read_latency``, ``test_tracker_paths.read_latency_other_port_streaming``; passes in ``make test``
+     - ``targets.read_latency``, ``test_tracker_paths.read_latency_other_port_streaming``. Passes in ``make test``.
    * - DR-06
      - With the fatal-only trigger a read timed out on tag 7, tag 7 was
        reused, and the late completion of the first read passed as data of
@@ -76,14 +76,14 @@ finding, and its state in the latest run of ``make test``.
      - data corruption
      - A timed-out tag value stays unused for one more timeout period or
        until link down.
-     - ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_model_cases.late_cpl_in_quarantine``; passes in ``make test``
+     - ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_model_cases.late_cpl_in_quarantine``. Passes in ``make test``.
    * - DR-07
      - A device that stopped returning posted credits filled its P queue,
        blocked the AW channel and stalled writes to the other port forever.
      - hang
      - Transmit stall is fatal, and a host request held for one timeout
        period because of one port is a fatal host stall.
-     - ``test_containment.credits_withheld_fatal_only``; passes in ``make test``
+     - ``test_containment.credits_withheld_fatal_only``. Passes in ``make test``.
    * - DR-08
      - Dropping the W data of a contained port's issued AW shifted the other
        port's data into its burst, and stale BRESPs and read data after a
@@ -92,7 +92,7 @@ finding, and its state in the latest run of ``make test``.
      - Every issued AW gets its full W burst with no strobes for a contained
        port. Orphan responses are taken and dropped while their IDs and
        slots stay busy, and the link stays disabled until the drain ends.
-     - ``test_containment.memory_drain_after_containment``, ``test_containment.memory_drain_after_link_down``; passes in ``make test``
+     - ``test_containment.memory_drain_after_containment``, ``test_containment.memory_drain_after_link_down``. Passes in ``make test``.
    * - DR-09
      - A core reset with the link up restarted credit counters against the
        partner's unchanged limits, and the first RX beat after reset could
@@ -101,21 +101,21 @@ finding, and its state in the latest run of ``make test``.
      - Reset acts as a link down of both ports, the link stays disabled
        until ``dl_up`` is seen low, and RX beats before the first ``sop``
        are dropped.
-     - ``test_containment.reset_under_traffic``; passes in ``make test``
+     - ``test_containment.reset_under_traffic``. Passes in ``make test``.
    * - DR-10
      - Sixteen outstanding 64-byte reads owe 128 R beats, which take about
        261 cycles to answer when R is shared, against a 128-cycle bound.
      - target miss
      - A port owes at most 60 R beats, and a longer burst is taken only on a
        port that owes nothing.
-     - ``test_containment.both_ports_contained_at_cap``, ``test_containment.hang_during_tag_exhaustion``; passes in ``make test``
+     - ``test_containment.both_ports_contained_at_cap``, ``test_containment.hang_during_tag_exhaustion``. Passes in ``make test``.
    * - DR-11
      - Unaligned 512-byte reads take 33 ring lines each, so only 7 fit the
        4 KB completion ring.
      - target miss
      - Reads are split at MRRS-aligned addresses, and the owed-beat cap
        bounds the lines in flight.
-     - ``test_tracker_paths.sixteen_reads_each_mrrs``; passes in ``make test``
+     - ``test_tracker_paths.sixteen_reads_each_mrrs``. Passes in ``make test``.
    * - DR-12
      - A device read waiting for a staging slot while more than 64 small
        writes retire, or an NP waiting for NPH credits while more than 32
@@ -123,21 +123,21 @@ finding, and its state in the latest run of ``make test``.
      - deadlock
      - A sticky fence-met bit per waiting entry, and passed IDO table
        entries are cleared.
-     - ``test_tracker_paths.device_read_waits_past_stamp_wrap``, scheduler unit test ``np_long_wait``; passes in ``make test``
+     - ``test_tracker_paths.device_read_waits_past_stamp_wrap``, scheduler unit test ``np_long_wait``. Passes in ``make test``.
    * - DR-13
      - A W beat presented at d+1 while WREADY was low could neither be
        dropped (AXI) nor kept (the d+2 rule as first written).
      - protocol
      - Reaching AXI means first presentation. The gate acts on the load
        enables of the output registers, and presented transfers complete.
-     - ``test_containment.containment_with_ready_low``; passes in ``make test``
+     - ``test_containment.containment_with_ready_low``. Passes in ``make test``.
    * - DR-14
      - RX ready is always high, so beats accepted over beats offered always
        read 100 % and credit starvation could not show.
      - measurement
      - The figure is beats accepted over the beats that the line rate allows
        in the same window.
-     - ``targets.streaming_dma``; passes in ``make test``
+     - ``targets.streaming_dma``. Passes in ``make test``.
    * - DR-15
      - A device that has not yet received a Type 0 write answers a
        configuration read with completer ID 00:00.0, and a switch answers
@@ -145,14 +145,14 @@ finding, and its state in the latest run of ``make test``.
        both, so the read times out.
      - device lost, false containment
      - Configuration completions are matched by requester ID and tag only.
-     - ``test_tracker_paths.config_completer_ids``; passes in ``make test``
+     - ``test_tracker_paths.config_completer_ids``. Passes in ``make test``.
    * - DR-16
      - A well-formed device MemWr to an address with bit 40 set passed every
        check and was written at the aliased 40-bit address.
      - data corruption
      - A posted request at or above 2^40 is dropped and logged as an
        unsupported request, and it retires in order.
-     - ``test_errors.device_requests_above_40_bits``; passes in ``make test``
+     - ``test_errors.device_requests_above_40_bits``. Passes in ``make test``.
    * - DR-17
      - A release written soon after the drain ended dropped
        ``link_disable`` while ``dl_up`` was still high, so the port either
@@ -160,7 +160,7 @@ finding, and its state in the latest run of ``make test``.
      - hang, false containment
      - ``link_disable`` also waits for ``dl_up`` to be seen low after a
        containment or link down, and an early release is remembered.
-     - ``test_containment.release_early_and_late``; passes in ``make test``
+     - ``test_containment.release_early_and_late``. Passes in ``make test``.
    * - DR-18
      - With IDO on, a newer completion of the same tag with its fence
        already met overwrote an older pending release that still waited for
@@ -168,7 +168,7 @@ finding, and its state in the latest run of ``make test``.
      - ordering
      - A newer completion keeps the later of the two stamps, and one that
        needs no wait inherits the older stamp.
-     - ``test_tracker_paths.ido_completion_inherits_stamp``, ``test_model_cases.ro_cpl_inherits_stamp``; passes in ``make test``
+     - ``test_tracker_paths.ido_completion_inherits_stamp``, ``test_model_cases.ro_cpl_inherits_stamp``. Passes in ``make test``.
    * - DR-19
      - A device returning posted credits every 40 ms held a 2 KB write's W
        data for about 600 ms, because each grant restarted the transmit
@@ -176,14 +176,14 @@ finding, and its state in the latest run of ``make test``.
      - hang
      - W data held for P queue space counts toward the host stall, summed
        over the burst.
-     - ``test_containment.w_held_raises_host_stall``; passes in ``make test``
+     - ``test_containment.w_held_raises_host_stall``. Passes in ``make test``.
    * - DR-20
      - With port 1 answering two-beat reads locally, port 0's flush of 60
        owed beats took one beat in three, 180 cycles against 128.
      - target miss
      - A port being flushed takes two beats per turn, and local answers
        count in the other side's share.
-     - ``test_containment.flush_shares_r_with_local_answers``; passes in ``make test``
+     - ``test_containment.flush_shares_r_with_local_answers``. Passes in ``make test``.
    * - DR-21
      - Short device writes arriving back to back made the posted RX buffer
        read the half after the end of a TLP in the cycle that RX wrote it.
@@ -196,7 +196,7 @@ finding, and its state in the latest run of ``make test``.
        used. Section 13 of the specification gives the rule for every RAM.
      - ``test_review_cases.posted_reads_past_tlp_end``, and
        ``device_dma.device_memory_writes`` and ``device_dma.msi_after_writes``,
-       which failed on the assertion before the fix; passes in ``make test``
+       which failed on the assertion before the fix. Passes in ``make test``.
    * - DR-22
      - A contained port whose link model raised ``dl_up`` again while
        ``link_disable`` was still high saw no rise of ``dl_up`` under the
@@ -226,7 +226,7 @@ finding, and its state in the latest run of ``make test``.
        with the conditions under which it happens and the settings that
        avoid it.
      - ``test_tracker_paths.timeout_tag_reuse_late_completion``,
-       ``test_model_cases.late_cpl_in_quarantine``; passes in ``make test``
+       ``test_model_cases.late_cpl_in_quarantine``. Passes in ``make test``.
    * - DR-25
      - LOG_HDR0..3 were not reset, so they read the power-up state of their
        flops and kept the old header across a reset. With every flop
@@ -235,11 +235,10 @@ finding, and its state in the latest run of ``make test``.
      - The logged header is reset to 0, and section 10.3 gives the reset
        value.
      - ``test_review_cases.status_after_reset``, which failed before the fix
-       with random and all-ones power-up state and after every reset; passes
-       in ``make test``, which runs every case from random power-up state
+       with random and all-ones power-up state and after every reset. Passes in ``make test``., which runs every case from random power-up state
        (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite
        of that revision (111 cases) passed with ``SND_RAND_RESET`` at 0, 1
-       and 2. The 161 cases of this revision run at 2 only.
+       and 2. The 168 cases of this revision run at 2 only.
    * - DR-26
      - The staging RAM and the posted buffer drove their read data straight
        from the macros (6.7 ns read access at the slow corner) out of their
@@ -250,13 +249,21 @@ finding, and its state in the latest run of ``make test``.
      - Both RAMs register their read data in their own unit, and the readers
        take it two cycles after the read through one more pipeline stage.
        The W skid buffer grows from two to three beats, so W still streams
-       back to back. Section 13 of the specification gives the rule.
+       back to back, and the completion beat queue of each port grows from
+       16 to 24 beats, so a completion starts while the last beats of the
+       one before still wait. Section 13 of the specification gives the
+       rule.
      - ``test_rates.memwr_rate_256``, ``test_rates.memwr_rate_128``,
        ``test_rates.memwr_rate_unaligned``, ``test_rates.completion_rate``,
-       ``targets.streaming_dma``, the checker assertions on W streaming and
-       on the completion beat two cycles after its read, the proofs
-       ``dma_slots`` and ``dma_reach``, and the port slack of every layout
-       unit in ``make synth``; passes in ``make test`` and ``make formal``
+       ``targets.streaming_dma``, the checker assertions ``a_w_back_to_back``,
+       ``a_skid_room``, ``a_cpl_beat_after_read``, ``a_cpl_read_before_beat``
+       and the two on the read data registers (``a_stage_data_held``,
+       ``a_post_data_held``), the proofs ``dma_slots`` and ``dma_reach``, and
+       the port slack of every layout unit in ``make synth``. Passes in
+       ``make test``, ``make formal`` and ``make synth``. With either read
+       data register removed in a copy, ``device_dma.device_memory_reads``
+       or ``device_dma.device_memory_writes`` fails on its register
+       assertion.
    * - DR-27
      - Eleven of the passing unit layouts had been made with earlier repair
        settings and constraints, so they did not show that the committed
@@ -274,5 +281,4 @@ finding, and its state in the latest run of ``make test``.
        sits behind port 0, and the same enumeration script runs through
        cocotbext-pcie's own root complex for comparison.
      - ``test_type1.type1_through_switch``,
-       ``test_rc_compare.compare_switch_with_library_rc``; passes in
-       ``make test``
+       ``test_rc_compare.compare_switch_with_library_rc``. Passes in ``make test``.
