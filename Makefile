@@ -144,8 +144,8 @@ $(SYN_NET):
 # -----------------------------------------------------------------------------
 PNR_WORK  ?= $(abspath $(BUILD)/pnr)
 PNR_CORES ?= 2
-PNR_UNITS := dma_rd host_np host_resp host_decode dma_cplgen dma_post cont host_wq regs \
-             dma_wr dma_cplout rx host_rd sched host_wr tracker dma_rdq
+PNR_UNITS := host_np host_resp dma_rd dma_post host_decode dma_cplgen cont host_wq regs \
+             dma_wr rx dma_cplout host_rd sched host_wr tracker dma_rdq
 PNR_RUN   := $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
 .PHONY: pnr pnr-check

@@ -307,6 +307,13 @@ stalls, although the block had taken the poisoned TLP after 232 cycles. The
 fault scripts now wait for their own TLP, and seed 1008 is one of the fixed
 seeds.
 
+On the revision with the registered SRAM read data, 299 further seeds between
+10000 and 39999 were each run once in the same way, outside any make target
+(142 of random_traffic, 142 of random_errors and 15 of
+reset_pulses_under_traffic), and every one passed. 180 of them were picked
+because their first modes have MPS 128 and RCB 64, memory W and B stalls, TX
+and MSI stalls or tight completion credits.
+
 4.2 Points not reached
 ----------------------
 
