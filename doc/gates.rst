@@ -44,14 +44,16 @@ The simulation is functional only. Timing is left to static timing analysis
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with a 12.5 ns
 clock. The timing is taken before placement, without wire parasitics and
 with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
-sections 3 and 4 used the netlist of the RTL of commit cdb3ccd, which is
-the RTL of this revision. Its size is given in the following table.
+sections 3 and 4 used the netlist of the RTL of commit 4261603. The shipped
+RTL of this revision differs from it only in the width expression of the
+completion beat count, which evaluates to the same 5 bits. The size of the
+netlist is given in the following table.
 
 ==========================  ===============================================
 Figure                      Value
 ==========================  ===============================================
-Cells, macros included      281,479
-Chip area                   9.10 mm2 (9,095,329 um2)
+Cells, macros included      296,160
+Chip area                   9.39 mm2 (9,392,271 um2)
 SRAM macros                 40 (24 of 64x32, 8 of 256x32, 8 of 512x32 bits)
 ==========================  ===============================================
 
@@ -60,11 +62,11 @@ The timing of the same netlist is given in the following table.
 ==================================  ==============  ==============
 Figure                              Slow corner     Fast corner
 ==================================  ==============  ==============
-Worst setup slack                   +2.348 ns       +4.085 ns
+Worst setup slack                   +2.333 ns       +4.085 ns
 Worst hold slack before CTS         -0.799 ns       -0.353 ns
-Hold total negative slack           -827.044 ns     -385.784 ns
-Failing hold endpoints              1,450           1,472
-Failing hold endpoints at macros    1,450           1,472
+Hold total negative slack           -827.055 ns     -385.896 ns
+Failing hold endpoints              1,451           1,481
+Failing hold endpoints at macros    1,451           1,481
 ==================================  ==============  ==============
 
 Every failing hold endpoint is an input pin of an SRAM macro. The worst are
@@ -153,13 +155,14 @@ one core per run.
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     161      131  pass, 42 outputs known at 17 sample points
-Main path        132      518  pass, 1,144 cycles, 3,167 checks, seed 1
+Reset from X     112      135  pass, 42 outputs known at 17 sample points
+Main path        138      479  pass, 1,119 cycles, 3,223 checks, seed 1
 ===============  =======  ===  ====================================================
 
-The runs shared the machine with layout runs at a load near 19, so loading
-the netlist took over two minutes of each run, and the main-path test
-simulated about 2 cycles per second. The two runs took about 16 minutes.
+The runs shared the machine with layout runs and simulations at a load near
+24, so loading the netlist took about two minutes of each run, and the
+main-path test simulated about 2 cycles per second. The two runs took about
+15 minutes.
 The SRAM monitor found no cycle that wrote and read one line of a macro
 together, so no read word was set to X, and the path of the memory agent
 that resolves a beat with X in its unused lanes was not taken in this run.
