@@ -279,22 +279,23 @@ trigger.
 -----------
 
 The figures of the latest run of ``make coverage`` are given in the following
-table. It ran in the CI run of this revision with ``COV_JOBS=3`` on the
-eight-core build machine while layout runs kept its load near 17, passed all
-164 test cases (161 top-level cases and the three unit testbenches) and
-merged their 164 data files. The run took 1,336 s from start to report.
+table. It ran in ``.ci/run`` on a clean checkout of this revision, eight
+simulations at a time on the eight-core build machine while layout runs kept
+its load near 23, passed all 171 test cases (168 top-level cases and the
+three unit testbenches) and merged their 171 data files. The run took 876 s
+from start to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
-line coverage, shipped RTL     95.5 % (570 of 597)     at least 90 %
-branch coverage, shipped RTL   99.4 % (843 of 848)     at least 90 %
+line coverage, shipped RTL     95.4 % (575 of 603)     at least 90 %
+branch coverage, shipped RTL   99.4 % (857 of 862)     at least 90 %
 cover points hit               167 of 167              all
 =============================  ======================  ==============
 
-``make coverage`` prints the count of every cover point, and 17 of them are
+``make coverage`` prints the count of every cover point, and 13 of them are
 hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
-``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 12 of the
+``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 8 of the
 42 error and trigger pairs of ``snd_containment_cov``.
 
 Beyond the fixed seeds, further seeds were each run once with
@@ -330,7 +331,8 @@ by kind:
   known values (the trigger decode in ``snd_containment.sv``, the MRRS decode
   and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
   ``snd_host_resp.sv``), where the register file already maps the unused
-  encodings to legal ones.
+  encodings to legal ones, and the MSI state machine in ``snd_dma_post.sv``,
+  whose default returns an unused state encoding to idle.
 
 For the first kind, Verilator reports 0 for every arm of a case whose arms
 return from the function, while the same case written as assignments to a
