@@ -5,7 +5,7 @@ Sanderling-RC Unit Layouts
 1. Layout Flow
 ==============
 
-The synthesized block has 281,479 cells and 40 SRAM macros (``make synth``),
+The synthesized block has 296,160 cells and 40 SRAM macros (``make synth``),
 which is more than one layout run of the OpenROAD flow can take here, so
 ``make pnr`` takes the block through the stock flow unit by unit. Every unit
 runs from one configuration (``syn/pnr/config.mk``, which includes the
@@ -71,24 +71,33 @@ whole block before placement.
 ===========  ==========  ===========
 Unit         Slack in    Slack out
 ===========  ==========  ===========
-dma_rd       5.777       5.777
-host_np      4.760       4.760
-host_resp    2.348       2.348
-host_decode  4.200       4.100
-dma_cplgen   2.833       2.833
-dma_post     3.981       3.818
-cont         5.842       3.510
-host_wq      5.105       4.990
-regs         3.860       2.833
-dma_wr       5.651       5.651
-dma_cplout   3.336       4.851
-rx           3.981       3.981
-host_rd      4.021       4.021
-sched        2.893       4.851
-host_wr      4.816       4.165
-tracker      3.510       2.348
-dma_rdq      2.833       2.833
+host_np      4.878       4.878
+host_resp    2.333       2.333
+dma_rd       5.792       5.821
+dma_post     4.231       3.856
+host_decode  4.196       4.100
+dma_cplgen   3.139       3.139
+cont         5.931       3.510
+host_wq      5.150       5.000
+regs         3.861       3.139
+dma_wr       5.650       5.650
+rx           4.231       4.231
+dma_cplout   3.642       4.610
+host_rd      4.311       4.311
+sched        2.893       4.610
+host_wr      4.873       4.165
+tracker      3.510       2.333
+dma_rdq      3.139       3.139
 ===========  ==========  ===========
+
+Every unit boundary keeps at least 2.3 ns of the 12.5 ns cycle for the wires
+and the clock tree of the layout. The smallest margin, 2.333 ns, is on the
+path from the completion ring of the tracker through the response unit of
+the host bridge to ``s_axi_rdata``. That path has no flop by design, because
+the last-beat-to-RLAST target needs the ring data at the host port in the
+cycle after the read (Sanderling-RC Interface Specification, section 13).
+The posted buffer of rx and the staging RAM of dma_rd register their read
+data before it leaves their units.
 
 2. Floorplan
 ============
@@ -109,9 +118,9 @@ channels beside the macro rows are too narrow for the pin nets.
 
 The floorplan values are given in the following table.
 
-=========================  =============================
+=========================  ==========================================
 Item                       Value
-=========================  =============================
+=========================  ==========================================
 Core to die edge           20 um
 Die edge per pin           2.4 um or more
 Macro halo                 20 um
@@ -120,7 +129,7 @@ Gap between macro columns  20 um
 Power ring                 TopMetal1 and TopMetal2, 5 um
 Core stripes               TopMetal1 and TopMetal2, 2.2 um at 75.6 um
 Macro stripes              Metal5, 2.2 um at 15 um
-=========================  =============================
+=========================  ==========================================
 
 Each macro has its own power grid. Its supply pins (``VDD!``, ``VDDARRAY!``
 and ``VSS!``) are vertical Metal4 straps, which horizontal Metal5 stripes
@@ -132,11 +141,11 @@ cross and join to the TopMetal1 stripes of the core grid. ``VDD!`` and
 
 Every unit that is laid out is below 40,000 cells, so each runs whole at
 its full parameters and none runs at reduced sizes. The host bridge (about
-76,000 cells) and the upstream DMA bridge (about 88,000 cells) are past that
+76,000 cells) and the upstream DMA bridge (about 101,000 cells) are past that
 limit and run as their sub-units, each with its own ports as the layout
 boundary. The glue logic of these two bridges (the port arbiters, response
-multiplexers and FIFOs in the bridge modules themselves, about 1,900 and
-1,600 cells) is not laid out alone.
+multiplexers and FIFOs in the bridge modules themselves) is not laid out
+alone.
 
 The units are given in the following table. The cell counts are those of
 the unit's instance in the whole block after ``make synth``, summed over its
@@ -145,20 +154,20 @@ sub-modules.
 ===========  ===============  ========  ======  ===========
 Unit         Module           Run as    Cells   SRAM macros
 ===========  ===============  ========  ======  ===========
-dma_rd       snd_dma_rd       sub-unit  962     8 of 512x32
 host_np      snd_host_np      sub-unit  1,293   none
-host_resp    snd_host_resp    sub-unit  1,446   none
-dma_cplgen   snd_dma_cplgen   sub-unit  2,260   none
-dma_post     snd_dma_post     sub-unit  2,365   none
+host_resp    snd_host_resp    sub-unit  1,455   none
+dma_rd       snd_dma_rd       sub-unit  1,505   8 of 512x32
+dma_post     snd_dma_post     sub-unit  2,387   none
 host_decode  snd_host_decode  sub-unit  3,273   none
+dma_cplgen   snd_dma_cplgen   sub-unit  3,442   none
 cont         snd_containment  whole     3,982   none
-host_wq      snd_host_wq      sub-unit  4,513   none
-regs         snd_regs         whole     6,711   none
-dma_wr       snd_dma_wr       sub-unit  7,638   none
-dma_cplout   snd_dma_cplout   sub-unit  8,603   none
-rx           snd_rx_check     whole     10,892  8 of 64x32
+host_wq      snd_host_wq      sub-unit  4,511   none
+regs         snd_regs         whole     6,321   none
+dma_wr       snd_dma_wr       sub-unit  9,480   none
+rx           snd_rx_check     whole     12,003  8 of 64x32
+dma_cplout   snd_dma_cplout   sub-unit  13,355  none
 host_rd      snd_host_rd      sub-unit  16,940  none
-sched        snd_ds_sched     whole     20,477  4 of 64x32
+sched        snd_ds_sched     whole     20,634  4 of 64x32
 host_wr      snd_host_wr      sub-unit  20,921  none
 tracker      snd_cpl_tracker  whole     22,119  4 of 256x32
 dma_rdq      snd_dma_rdq      sub-unit  26,797  none
@@ -172,93 +181,116 @@ instances.
 4. Results
 ==========
 
-The results were measured by ``make pnr`` with two cores per run, several
-runs side by side, and read by ``syn/pnr_check.py``. Every unit ran at its
-full size, and none ran at reduced parameters. Cells are the placed
-standard cells without fill and decap cells, including the buffers that the
-timing repair inserted. Utilization is the cell and macro area over the core
-area. Slack is the worst slack in ns, and runtime is the sum of the flow's
-stage times. The runs with a final report are given in the following table.
+The results were measured by ``make pnr`` with two cores per run (three for
+rx), eight to ten runs side by side on eight cores, and read by
+``syn/pnr_check.py``. Every unit ran at its full size with the configuration
+and constraints of section 1, and none ran at reduced parameters. Cells are
+the placed standard cells without fill and decap cells, including the
+buffers that the timing repair inserted. Utilization is the cell and macro
+area over the core area. Slack is the worst slack in ns, and runtime is the
+sum of the flow's stage times. The attempt counts every run of the unit
+that reached a result or was stopped for a timing or routing reason. The
+runs of this revision are given in the following table.
 
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 Unit         Attempt  Cells   Macros  Core   Util  Setup  Hold    Setup  Hold    DRC  Unrouted  Result  Runtime
                                       (mm2)  (%)   slow   slow    fast   fast                           (min)
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
-host_np      1        2,330   0       0.172  16.5  1.906  0.337   3.317  0.193   0    0         pass    25.3
-host_resp    1        2,307   0       0.065  53.8  1.998  0.305   3.371  0.174   0    0         pass    35.8
-dma_cplgen   1        3,378   0       0.221  20.6  0.716  0.275   2.826  0.187   0    0         pass    74.8
-dma_post     1        3,651   0       0.119  51.6  0.524  0.315   2.784  0.184   0    0         pass    31.1
-host_decode  2        3,871   0       0.163  23.9  1.474  0.445   4.671  0.218   0    0         pass    69.8
-cont         2        7,075   0       2.036  4.1   1.408  0.531   5.507  0.187   0    0         pass    143.8
-host_wq      1        7,601   0       0.290  53.5  1.459  0.275   3.143  0.186   0    0         pass    61.7
-regs         1        9,499   0       0.382  37.4  1.290  0.381   3.098  0.194   0    0         pass    71.6
-dma_wr       1        11,742  0       0.381  50.1  2.010  0.306   3.322  0.180   0    0         pass    148.2
-dma_cplout   1        16,052  0       0.628  53.4  1.126  0.393   3.002  0.173   0    0         pass    75.2
-dma_rd       2        6,099   8       2.410  53.6  0.062  -0.142  2.647  -0.076  0    0         fail    40.4
-dma_rd       3        6,568   8       2.410  53.9  0.098  0.403   2.567  0.174   0    0         pass    64.3
+host_np      3        2,330   0       0.172  16.5  1.952  0.322   3.345  0.186   0    0         pass    25.8
+host_resp    2        2,312   0       0.065  53.9  2.129  0.263   3.422  0.195   0    0         pass    79.0
+dma_rd       4        7,206   8       2.410  -     1.552  0.480   3.116  0.197   0    0         pass    56.7
+dma_post     2        3,622   0       0.115  53.1  0.720  0.259   2.850  0.185   0    0         pass    104.7
+host_decode  3        3,889   0       0.163  24.0  1.830  0.456   4.814  0.207   0    0         pass    133.0
+dma_cplgen   2        4,669   0       0.221  32.0  0.716  0.306   2.820  0.177   0    0         pass    134.2
+cont         3        7,137   0       2.036  4.1   1.834  0.463   5.704  0.199   0    0         pass    168.9
+regs         2        9,510   0       0.382  37.4  1.281  0.345   3.101  0.178   0    0         pass    170.5
 host_rd      3        23,210  0       0.759  50.6  1.127  0.517   3.022  0.188   0    0         pass    183.8
-host_wr      3        35,181  0       1.317  51.8  0.975  0.584   2.925  0.183   0    0         pass    200.3
 sched        3        36,613  4       1.394  66.2  1.115  0.343   2.975  0.174   0    0         pass    198.8
-dma_rdq      3        32,181  0       1.258  47.6  0.876  0.576   3.336  0.176   0    0         pass    219.3
+host_wr      3        35,181  0       1.317  51.8  0.975  0.584   2.925  0.183   0    0         pass    200.3
 tracker      3        30,729  4       1.344  64.1  0.463  0.396   5.617  0.173   0    0         pass    238.2
+dma_rdq      3        32,181  0       1.258  47.6  0.876  0.576   3.336  0.176   0    0         pass    219.3
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 
-Every run of the table used the RTL of this revision for its unit. The
-runs differ in their configuration. Attempt 3 of host_rd, host_wr, sched,
-tracker and dma_rdq and attempt 2 of rx used the configuration of
-section 1. The runs before them repaired without a setup margin, with the
-platform's global routing capacity, and with a hold margin of 0.4 ns at
-every endpoint of a unit with macros, which gives more hold delay than the
-current margin at the flops and the same at the macro pins. The runs of
-dma_post, regs, dma_cplout, host_np, host_resp and cont and attempt 2 of
-dma_rd also used the constraints before the register inputs of section 1
-were given their own delay, so their configuration inputs were timed with
-the 4.0 ns of a logic port. Those constraints are stricter than the current
-ones on those ports only.
+The RTL of host_rd, sched, host_wr, tracker and dma_rdq has not changed since
+their runs of attempt 3, which used the same configuration, so those runs
+stand for this revision. The other twelve units were laid out again on commit
+7f02cc2. Its shipped RTL differs from this revision only in the width
+expression of the completion beat count, which evaluates to the same 5 bits.
+The passing attempt 4 of dma_rd ran on the same RTL and configuration, and its
+report was lost in a restart of the machine before the utilization was taken
+from it, so that column is empty. Attempt 5 of dma_rd, run again for its
+report, had not ended when this revision was made. Attempt 2 of host_np had
+passed on the same RTL and configuration, and its report was lost in a restart
+of the machine, so the unit was laid out again. The runs of host_wq, dma_wr,
+rx and dma_cplout had no final report when this revision was made and are
+given in the second table.
 
-The runs that ended without a final report are given in the following
-table, with the worst setup slack in ns from the flow's own report at the
-last stage that wrote one, after clock tree synthesis (CTS) or after global
-routing (GRT). ``syn/pnr_check.py`` fails each of them for the missing
-report.
+The earlier runs of each unit are given in the following table, with the
+worst setup slack in ns from ``syn/pnr_check.py`` for a finished run, or
+from the flow's own report at the last stage that wrote one for a stopped
+run, after clock tree synthesis (CTS) or after global routing (GRT).
 
-===========  =======  ==================================================================  =====  ===========
-Unit         Attempt  End of the run                                                      Stage  Setup slack
-===========  =======  ==================================================================  =====  ===========
-dma_rd       1        global routing failed on congestion (GRT-0232)                      CTS    -0.39
-host_decode  1        stopped in detailed routing, RTL before the request registers       GRT    -2.15
-cont         1        stopped in detailed routing, no time left                           GRT    +1.18
-rx           1        stopped in detailed routing after the setup miss at global routing  GRT    -0.64
-host_rd      1        stopped in detailed routing, RTL before the entry copies            GRT    -0.63
-host_rd      2        stopped in detailed routing, no time left                           GRT    +0.32
-sched        1        stopped in detailed routing, RTL before the early grant             GRT    -1.12
-sched        2        stopped in detailed routing, no time left                           GRT    -0.13
-host_wr      1        stopped in global routing for the register-input delays             CTS    +0.14
-host_wr      2        stopped after 200 minutes in detailed routing                       GRT    +0.07
-tracker      1        stopped in global routing for the register-input delays             CTS    -0.08
-tracker      2        stopped in detailed routing, no time left                           GRT    -0.17
-dma_rdq      1        stopped in global routing for the register-input delays             CTS    -0.75
-dma_rdq      2        stopped after 200 minutes in detailed routing                       GRT    -0.92
-rx           2        no final report in this revision, routing at 0 violations           GRT    +0.00
-===========  =======  ==================================================================  =====  ===========
+===========  =======  ======================================================================  =====  ===========
+Unit         Attempt  End of the run                                                          Stage  Setup slack
+===========  =======  ======================================================================  =====  ===========
+host_np      1        pass, earlier repair settings                                           final  +1.906
+host_np      2        pass, same RTL and configuration, report lost in a machine restart      final  +1.952
+host_resp    1        pass, earlier repair settings                                           final  +1.998
+dma_rd       1        global routing failed on congestion (GRT-0232)                          CTS    -0.39
+dma_rd       2        fail, hold -0.142 ns at two SRAM data pins after detailed routing       final  +0.062
+dma_rd       3        pass, 0.4 ns hold margin, RTL before the staging read register          final  +0.098
+dma_post     1        pass, earlier repair settings, RTL before the posted read register      final  +0.524
+host_decode  1        stopped in detailed routing, RTL before the request registers           GRT    -2.15
+host_decode  2        pass, earlier repair settings                                           final  +1.474
+dma_cplgen   1        pass, earlier repair settings, RTL before the staging read register     final  +0.716
+cont         1        stopped in detailed routing, no time left                               GRT    +1.18
+cont         2        pass, earlier repair settings                                           final  +1.408
+host_wq      1        pass, earlier repair settings                                           final  +1.459
+host_wq      2        no final report in this revision, in detailed routing                   GRT    +1.25
+regs         1        pass, earlier repair settings                                           final  +1.290
+dma_wr       1        pass, earlier repair settings, RTL before the posted read register      final  +2.010
+dma_wr       2        no final report in this revision, in detailed routing                   GRT    +1.66
+rx           1        stopped in detailed routing after the setup miss at global routing      GRT    -0.64
+rx           2        stopped in antenna repair at 0 violations, before the read register      GRT    +0.00
+rx           3        no final report in this revision, in detailed routing                   GRT    +0.36
+dma_cplout   1        pass, earlier repair settings, 16-beat completion queue                 final  +1.126
+dma_cplout   2        no final report in this revision, in detailed routing                   GRT    +1.40
+host_rd      1        stopped in detailed routing, RTL before the entry copies                GRT    -0.63
+host_rd      2        stopped in detailed routing, no time left                               GRT    +0.32
+sched        1        stopped in detailed routing, RTL before the early grant                 GRT    -1.12
+sched        2        stopped in detailed routing, no time left                               GRT    -0.13
+host_wr      1        stopped in global routing for the register-input delays                 CTS    +0.14
+host_wr      2        stopped after 200 minutes in detailed routing                           GRT    +0.07
+tracker      1        stopped in global routing for the register-input delays                 CTS    -0.08
+tracker      2        stopped in detailed routing, no time left                               GRT    -0.17
+dma_rdq      1        stopped in global routing for the register-input delays                 CTS    -0.75
+dma_rdq      2        stopped after 200 minutes in detailed routing                           GRT    -0.92
+===========  =======  ======================================================================  =====  ===========
+
+The earlier repair settings had no setup margin, the platform's global
+routing capacity, and a hold margin of 0.4 ns at every endpoint of a unit
+with macros. The passing runs of dma_post, regs, dma_cplout, host_np,
+host_resp and cont among them, and attempt 2 of dma_rd, also timed the
+register inputs of section 1 with the 4.0 ns of a logic port. A set of runs of twelve units on an earlier commit
+was stopped by a restart of the machine, most of them in detailed routing or
+in the final report, and is not counted. An rx run that was stopped in
+placement to free the machine is not counted either.
 
 Attempt 2 of dma_rd placed the pins beside the cell band only and raised the
 band from 200 um to 400 um, after attempt 1 failed global routing on
 congestion near the right edge of the band. Attempt 3 repaired hold with a
 0.4 ns margin and passed, after attempt 2 had met the 0.2 ns margin at
 global routing and then lost 0.34 ns at two SRAM data pins in detailed
-routing. Attempt 1 of host_rd, sched and host_decode ran before the RTL
-changes named in the table, and attempt 1 of host_wr, tracker and dma_rdq
-before the register inputs got their own delay. The runs of host_wr and
-dma_rdq in attempt 2 were stopped after 200 minutes. ``make pnr`` itself
-sets no time limit.
+routing. The extra hold margin at the macro pins of section 1 comes from
+that run.
 
 Attempt 1 of rx, with a 600 um band, gave 1,917 pins 2,504 slots on the two
 band edges. Global routing then detoured the output nets around the
 congested pin edges (``post_rd_data[249]`` ran about 1.6 mm for a pin 170 um
-from its driver), and setup missed by 0.64 ns, so the run was stopped.
-Attempt 2 raised the band to 900 um, which gives 3,754 slots. An earlier rx
-run that was stopped in placement to free the machine is not counted.
+from its driver), and setup missed by 0.64 ns. Attempt 2 raised the band to
+900 um, which gives 3,754 slots. In attempt 2, ``post_rd_data`` still came
+from the macros through one multiplexer and set the setup margin of the
+unit. Its read data is now registered in the unit.
 
 In attempt 3 of sched and tracker, with the extra hold margin at the macro
 pins only, the hold repair after clock tree synthesis inserted 7,216 and
@@ -280,29 +312,27 @@ more iterations.
 5. Known Issues
 ===============
 
-The following misses remain. Each is given with its best figure.
+The following misses and limits remain.
 
-* rx has no final report in this revision. Attempt 2 met setup after
-  global routing (+0.00 ns at the slow corner) and had reached 0 routing
-  violations, and was in antenna repair when this revision was made.
-* dma_rd passes in attempt 3 with setup +0.098 ns at the slow corner on
-  ``stage_rd_data``, which leaves an SRAM macro (6.7 ns read access at the
-  slow corner) with no flop before the port. The margin is narrow, and a
-  register on the staging read data would widen it. That register has not
-  been built.
-* rx drives ``post_rd_data`` from its SRAM macros through one multiplexer
-  to the port, and that path sets its setup margin. After clock tree
-  synthesis in attempt 2 it missed by 0.07 ns and after global routing it
-  met with 0.00 ns. A register before the port would add a cycle to the
-  posted-buffer read of the DMA write path and has not been built.
-* The passing runs of the eleven units made before the current
-  configuration were not repeated with it. Their constraints are those of
-  section 1 except where the table notes say otherwise, and only the repair
-  settings differ.
+* host_wq has no final report in this revision. Attempt 2 was in detailed
+  routing when this revision was made, with setup +1.25 ns at the slow corner
+  after global routing.
+* dma_wr has no final report in this revision. Attempt 2 was in detailed
+  routing when this revision was made, with setup +1.66 ns at the slow corner
+  after global routing.
+* rx has no final report in this revision. Attempt 3 was in detailed routing
+  when this revision was made, with setup +0.36 ns at the slow corner after
+  global routing.
+* dma_cplout has no final report in this revision. Attempt 2 was in detailed
+  routing when this revision was made, with setup +1.40 ns at the slow corner
+  after global routing.
+* The completion ring of the tracker drives ``s_axi_rdata`` through the
+  response unit of the host bridge with no flop, by design (section 1). Its
+  two halves are laid out in the tracker and host_resp runs, each against
+  the 4.0 ns delay of a logic port, and the path as a whole is timed only
+  before placement (+2.333 ns at the slow corner).
 * Every port of a unit is timed against the ideal clock edge while its flops
-  sit behind 0.9 to 1.6 ns of clock tree. An output therefore loses the
-  clock tree latency from its 8.25 ns, and an input with its 0.5 ns minimum
-  delay needs about 1 ns of hold delay in front of every flop it reaches.
-  Inside the block the flops at both ends of such a path sit behind the
-  same tree. Port budgets taken from the timing of the whole block would
-  remove both effects, and they have not been built.
+  sit behind 0.9 to 1.6 ns of clock tree, so an output loses that latency
+  from its budget and an input needs about 1 ns of hold delay. The port
+  slack of section 1 shows the margin that the whole block leaves at each
+  unit boundary before placement.

@@ -9,9 +9,8 @@ their memory responses, so an MSI, an INTx change, a device read or a
 completion to the host never overtakes an earlier write of its port. A
 faulty device is contained per port without stalling the host.
 
-The specification is the Sanderling-RC Interface Specification
-(`doc/interface.rst`). The Sanderling-RC Design Review
-(`doc/design_review.rst`) lists the review findings and their tests. The
+The specification is the Sanderling-RC Interface Specification. The
+Sanderling-RC Design Review lists the review findings and their tests. The
 protocol models, formal proofs, test plan and coverage, gate-level runs and
 unit layouts each have their own document under `doc/`.
 
@@ -40,6 +39,9 @@ unit layouts each have their own document under `doc/`.
 
 ## Features
 
+The features and the level at which each is tested are given in the
+following table.
+
 | Feature | State |
 |---|---|
 | Host MemWr through two windows per port, split at MPS and at illegal byte enables, early B | tested at top level |
@@ -57,12 +59,15 @@ unit layouts each have their own document under `doc/`.
 | Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 26 fixed seeds | tested at top level |
 | RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read. The posted buffer and the staging RAM register their read data in their own unit | tested at top level |
 
-This revision is not a release. A release needs `make pnr` to pass for
-every unit, where rx has no final report yet, and a known-issue list
-without a case of wrong data, where the very late completion under the
-FATAL_ONLY and OFF triggers remains.
+This revision is not a release. A release needs `make pnr` to pass for every
+unit, where host_wq, dma_wr, rx and dma_cplout have no final report with the
+committed configuration yet, and a known-issue list without a case of wrong
+data, where the very late completion under the FATAL_ONLY and OFF triggers
+remains.
 
 ## Make targets
+
+The make targets are given in the following table.
 
 | Target | What it runs |
 |---|---|
@@ -72,7 +77,7 @@ FATAL_ONLY and OFF triggers remains.
 | `make test` | the unit testbenches (`dv/unit`) and the top-level suite (`dv/test_top.py`) on Verilator with assertions on, directed and constrained-random on fixed seeds |
 | `make coverage` | the unit and top-level suites on a coverage build, merged line and branch coverage of the shipped RTL and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs and cover runs, side by side, each with a 330 s limit |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proof of one row |
+| `make mutants` | the 31 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of two rows |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2 with SRAM macros, then OpenSTA at the slow and fast corners |
 | `make gates` | Icarus runs of the synthesized netlist with the PDK's cell and SRAM models: reset from X and a main-path test |
 | `make pnr` | the stock OpenROAD flow unit by unit (`UNIT` selects one) and the report check `syn/pnr_check.py` |
@@ -84,13 +89,13 @@ Debian, the Python packages with `make setup`), checks the tools, and runs
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants`, printing the wall time of each. `make synth`, `make gates`,
 `make pnr` and `make model` run outside CI. The latest `.ci/run` on a clean
-checkout passed in 92 minutes on 8 cores with `SND_JOBS=3`, `COV_JOBS=3`,
-`FORMAL_JOBS=2` and `MUT_JOBS=2`, while layout runs kept the load near 16
-(lint 15 s, elab 12 s, test 1,322 s, coverage 1,336 s, formal 364 s,
-mutants 2,493 s). The aim is half an hour, and the CI service reported
-716 s for `.ci/run` of the previous revision. The top-level suite runs one
-simulation per core, or `SND_JOBS` at once. `make mutants` runs one mutant
-per two cores (`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
+checkout of this revision, with an empty HOME, passed in 51 minutes on 8
+cores with the default job counts while layout runs kept the load between 17
+and 25 (lint 49 s, elab 19 s, test 883 s, coverage 876 s, formal 265 s,
+mutants 944 s). The aim is half an hour, and an earlier revision took 17
+minutes on 8 idle cores. The top-level suite runs one simulation per core,
+or `SND_JOBS` at once. `make mutants` runs one mutant per two cores
+(`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
 unit testbenches.
 
 ## Measured results
@@ -98,9 +103,8 @@ unit testbenches.
 The following figures were measured on this revision. Each names the target
 that measured it. Timing after synthesis is taken before placement, without
 wire parasitics, and with the reset input left untimed because it is not yet
-buffered. Every unit layout with a final report ran with the RTL of this
-revision for its unit, and the Sanderling-RC Unit Layouts datasheet
-(section 4) says which configuration each run used.
+buffered. Every unit layout ran with the RTL of this revision for its unit
+and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -112,51 +116,55 @@ revision for its unit, and the Sanderling-RC Unit Layouts datasheet
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
 | Completion timeout, CTO 50 us and 64 us (4,000 and 5,120 cycles), four reads each | fires no earlier than programmed and at most one 80-cycle tick after | SLVERR 4,023 to 4,078 and 5,138 to 5,193 cycles after the MRd, R path included | `make test` |
 | Containment gate after detection | within 2 cycles | proved at the containment unit's outputs (`cont_gate`), asserted at the AXI pins in every simulation | `make formal`, `make test` |
-| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.5 % (570 of 597 line points) | `make coverage` |
-| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (843 of 848 branch points) | `make coverage` |
+| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (575 of 603 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (857 of 862 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 167 of 167 | `make coverage` |
-| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 176 s | `make formal` |
-| Deliberate test bugs killed, proved equivalent or waived | all 30, at most 2 waived | 28 killed, 1 proved, 1 waived | `make mutants` |
-| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
+| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 265 s | `make formal` |
+| Deliberate test bugs killed, proved equivalent or waived | all 31, at most 2 waived | 28 killed, 2 proved, 1 waived | `make mutants` |
+| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.333 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.085 ns | `make synth` |
-| Cells and area after synthesis, 40 SRAM macros included | none | 281,479 cells, 9.10 mm2 | `make synth` |
+| Worst setup slack through the ports of any layout unit, slow corner | none | +2.333 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
+| Cells and area after synthesis, 40 SRAM macros included | none | 296,160 cells, 9.39 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
-| Synthesized netlist, main-path test on both ports | pass | pass, 1,144 cycles, 3,167 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units (dma_rd, host_np, host_resp, dma_cplgen, dma_post, host_decode, cont, host_wq, regs, dma_wr, dma_cplout, host_rd, host_wr, sched, dma_rdq, tracker). rx has no final report in this revision | `make pnr` |
+| Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 13 of the 17 units. host_wq, dma_wr, rx and dma_cplout have no final report in this revision | `make pnr` |
 
-The formal proofs of the latest `make formal` run (two at a time, 364 s in
+The formal proofs of the latest `make formal` run (eight at a time, 265 s in
 all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
 `prove` run (a dash for PDR, which has none) and the search depth of a
 `cover` run. No proof is bounded.
 
 | Proof | Unit | Sizes | Mode | Depth | Engine | Result | Seconds |
 |---|---|---|---|---|---|---|---|
-| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
-| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 3 |
-| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 22 |
-| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 17 |
-| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 5 |
-| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 8 |
-| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 19 |
-| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 176 |
-| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 28 |
-| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 25 |
-| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 102 |
-| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 157 |
-| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 55 |
-| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 17 |
-| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 38 |
-| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 12 |
-| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 34 |
+| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 4 |
+| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 5 |
+| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 26 |
+| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 22 |
+| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 6 |
+| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 12 |
+| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 37 |
+| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 265 |
+| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 55 |
+| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 46 |
+| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 152 |
+| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 248 |
+| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 97 |
+| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 36 |
+| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 74 |
+| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 19 |
+| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 69 |
 
-The 30 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
+The 31 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
 product. In the latest `make mutants` run 28 were killed by the test that
-each row names (three of them by its cycle watchdog), m14 was proved
-equivalent by k-induction on a miter (`dv/mutants/prove.sh`), and m25 is
-waived with the reason given in its row. Row m01 left the table when the
-read-table branch that it changed was removed, and m31 was drawn in its
-place from the host unit's control lines.
+each row names (three of them by its cycle watchdog), m14 and m32 were
+proved equivalent by k-induction on a miter (`dv/mutants/prove.sh`), each
+against a control row that its test kills, and m25 is waived with the reason
+given in its row. Row m01 left the table when the read-table branch that it
+changed was removed, and m31 was drawn in its place from the host unit's
+control lines. Row m24 left when its line of the completion beat engine was
+rewritten for the registered staging read data, and m32 and m33 were drawn
+from the device read queue.
 
 ## Known issues
 
@@ -165,13 +173,16 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units); 16 of the 17 units pass `syn/pnr_check.py`, and rx has no final report (Sanderling-RC Unit Layouts, sections 4 and 5) |
-| Layout of rx, two attempts | no final report | attempt 2 met setup with +0.00 ns (slow) after global routing and had reached 0 routing violations, and was in antenna repair when this revision was made; attempt 1 missed setup by 0.64 ns after global routing because its output nets detoured around 1,917 pins crowded beside a 600 um band |
-| Unit port budgets | method limit | unit ports are timed against the ideal clock while the unit's flops sit behind 0.9 to 1.6 ns of clock tree, so outputs lose that latency and inputs need about 1 ns of hold delay; budgets from the timing of the whole block are not built. The passing runs of eleven units were made with earlier repair settings and were not repeated with the current configuration |
-| Hold before placement | open until every unit is laid out | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,450 and 1,472 macro input pins (`make synth`); the unit layouts repair hold after the clock tree, and the units without a final report have no figure |
-| Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data; software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
-| Proof time of `host_shipped` | load-dependent margin | the shipped-size read-table proof took 176 s of its 330 s limit with two proofs at a time at a load near 16, and 314 s with four at a time at a load near 19 in the CI run of the previous revision; a slower or busier CI machine can time it out, which fails `make formal` |
-| Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`); the step to the AXI pins is checked by always-on assertions in every simulation, not proved |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 13 of the 17 units pass `syn/pnr_check.py` with the committed configuration, and host_wq, dma_wr, rx and dma_cplout had no final report when this revision was made (Sanderling-RC Unit Layouts, sections 4 and 5) |
+| Layout of host_wq | no final report | attempt 2 was in detailed routing with setup +1.25 ns (slow) after global routing (`make pnr`) |
+| Layout of dma_wr | no final report | attempt 2 was in detailed routing with setup +1.66 ns (slow) after global routing (`make pnr`) |
+| Layout of rx | no final report | attempt 3 was in detailed routing with setup +0.36 ns (slow) after global routing (`make pnr`) |
+| Layout of dma_cplout | no final report | attempt 2 was in detailed routing with setup +1.40 ns (slow) after global routing (`make pnr`) |
+| Hold before placement | open for rx | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,451 and 1,481 macro input pins (`make synth`). The layouts of dma_rd, sched and tracker repair it after the clock tree, and rx has no final report |
+| Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules, wrong data | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data. Software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
+| Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 20 took 265 s and 248 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
+| Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
+| Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.333 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
 ## Packages
