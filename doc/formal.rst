@@ -470,45 +470,44 @@ staging slots  The AR arbiter grants only a request. Memory returns a beat
 --------------
 
 The results of the latest ``make formal`` run, made by ``.ci/run`` on a
-clean checkout with two proofs at a time (``FORMAL_JOBS=2``), are given
-in the following table. The depth is the induction length for ``prove``
-with ``smtbmc``, none for ``abc pdr``, and the search depth for ``cover``.
-Sizes are those set by the harness (section 3). The times were measured on
-a shared 8-thread host under load from layout runs (load average about 16),
-so they vary from run to run.
+clean checkout of this revision with eight proofs at a time (the default of
+``FORMAL_JOBS``), are given in the following table. The depth is the
+induction length for ``prove`` with ``smtbmc``, none for ``abc pdr``, and
+the search depth for ``cover``. Sizes are those set by the harness
+(section 3). The times were measured on a shared 8-thread host under load
+from layout runs (load average about 20), so they vary from run to run.
 
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 Proof          Unit                                 Sizes                  Mode   Depth  Engine           Result  Time (s)
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
-cont_bound     ``snd_containment``                  2 ports                prove  none   abc pdr          pass    2
-cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    3
-dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    22
-dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    17
-dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    5
-host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    8
-host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    19
-host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    176
-rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    28
-rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    25
-rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    102
-sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    157
-sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    55
-sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    17
-sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    38
-tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    12
-tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    34
+cont_bound     ``snd_containment``                  2 ports                prove  none   abc pdr          pass    4
+cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    5
+dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    26
+dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    22
+dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    6
+host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    12
+host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    37
+host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    265
+rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    55
+rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    46
+rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    152
+sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    248
+sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    97
+sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    36
+sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    74
+tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    19
+tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    69
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 
-The run ended with 17 passed and 0 failed in 364 s. No proof is bounded.
+The run ended with 17 passed and 0 failed in 265 s. No proof is bounded.
 Every ``prove`` run closed by induction or by PDR, and every cover run
 reached all of its cover points, at the steps given in section 3 for each
-harness. The cover runs of the tracker, host and DMA harnesses write no
-trace files (``vcd off``), which keeps them short. The read-table proofs of
-this revision tie the registered copies of the issue and head entries to the
-table, and ``host_shipped`` at the shipped size took 176 s in this run. The
-CI run of the previous revision, with four proofs at a time at a load near
-19, took 314 s for the same proof, 16 s inside the limit of 330 s, so the
-margin depends on the load of the machine.
+harness, the step-10 cover of the DMA harness included. The cover runs of
+the tracker, host and DMA harnesses write no trace files (``vcd off``),
+which keeps them short. ``host_shipped`` at the shipped size took 265 s and
+``sched_chk`` 248 s of the 330 s limit in this run. An earlier ``.ci/run``
+of the same RTL, with the machine at a load near 25, timed both out and
+failed, so the margin depends on the load of the machine.
 
 5.2 Counterexamples
 -------------------
