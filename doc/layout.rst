@@ -198,11 +198,12 @@ Unit         Attempt  Cells   Macros  Core   Util  Setup  Hold    Setup  Hold   
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 host_np      3        2,330   0       0.172  16.5  1.952  0.322   3.345  0.186   0    0         pass    25.8
 host_resp    2        2,312   0       0.065  53.9  2.129  0.263   3.422  0.195   0    0         pass    79.0
-dma_rd       4        7,206   8       2.410  -     1.552  0.480   3.116  0.197   0    0         pass    56.7
+dma_rd       5        7,206   8       2.410  54.3  1.552  0.480   3.116  0.197   0    0         pass    40.4
 dma_post     2        3,622   0       0.115  53.1  0.720  0.259   2.850  0.185   0    0         pass    104.7
 host_decode  3        3,889   0       0.163  24.0  1.830  0.456   4.814  0.207   0    0         pass    133.0
 dma_cplgen   2        4,669   0       0.221  32.0  0.716  0.306   2.820  0.177   0    0         pass    134.2
 cont         3        7,137   0       2.036  4.1   1.834  0.463   5.704  0.199   0    0         pass    168.9
+host_wq      2        7,606   0       0.290  53.5  1.483  0.266   3.154  0.190   0    0         pass    80.7
 regs         2        9,510   0       0.382  37.4  1.281  0.345   3.101  0.178   0    0         pass    170.5
 host_rd      3        23,210  0       0.759  50.6  1.127  0.517   3.022  0.188   0    0         pass    183.8
 sched        3        36,613  4       1.394  66.2  1.115  0.343   2.975  0.174   0    0         pass    198.8
@@ -216,14 +217,11 @@ their runs of attempt 3, which used the same configuration, so those runs
 stand for this revision. The other twelve units were laid out again on commit
 7f02cc2. Its shipped RTL differs from this revision only in the width
 expression of the completion beat count, which evaluates to the same 5 bits.
-The passing attempt 4 of dma_rd ran on the same RTL and configuration, and its
-report was lost in a restart of the machine before the utilization was taken
-from it, so that column is empty. Attempt 5 of dma_rd, run again for its
-report, had not ended when this revision was made. Attempt 2 of host_np had
-passed on the same RTL and configuration, and its report was lost in a restart
-of the machine, so the unit was laid out again. The runs of host_wq, dma_wr,
-rx and dma_cplout had no final report when this revision was made and are
-given in the second table.
+Attempt 2 of host_np and 4 of dma_rd had passed on the same RTL and
+configuration, and their reports were lost in a restart of the machine, so
+both units were laid out again with the same cell counts and slacks. The runs
+of dma_wr, rx and dma_cplout had no final report when this revision was made
+and are given in the second table.
 
 The earlier runs of each unit are given in the following table, with the
 worst setup slack in ns from ``syn/pnr_check.py`` for a finished run, or
@@ -239,6 +237,7 @@ host_resp    1        pass, earlier repair settings                             
 dma_rd       1        global routing failed on congestion (GRT-0232)                          CTS    -0.39
 dma_rd       2        fail, hold -0.142 ns at two SRAM data pins after detailed routing       final  +0.062
 dma_rd       3        pass, 0.4 ns hold margin, RTL before the staging read register          final  +0.098
+dma_rd       4        pass, same RTL and configuration, report lost in a machine restart      final  +1.552
 dma_post     1        pass, earlier repair settings, RTL before the posted read register      final  +0.524
 host_decode  1        stopped in detailed routing, RTL before the request registers           GRT    -2.15
 host_decode  2        pass, earlier repair settings                                           final  +1.474
@@ -246,10 +245,9 @@ dma_cplgen   1        pass, earlier repair settings, RTL before the staging read
 cont         1        stopped in detailed routing, no time left                               GRT    +1.18
 cont         2        pass, earlier repair settings                                           final  +1.408
 host_wq      1        pass, earlier repair settings                                           final  +1.459
-host_wq      2        no final report in this revision, in detailed routing                   GRT    +1.25
 regs         1        pass, earlier repair settings                                           final  +1.290
 dma_wr       1        pass, earlier repair settings, RTL before the posted read register      final  +2.010
-dma_wr       2        no final report in this revision, in detailed routing                   GRT    +1.66
+dma_wr       2        no final report in this revision, in the final report                   GRT    +1.66
 rx           1        stopped in detailed routing after the setup miss at global routing      GRT    -0.64
 rx           2        stopped in antenna repair at 0 violations, before the read register      GRT    +0.00
 rx           3        no final report in this revision, in detailed routing                   GRT    +0.36
@@ -314,11 +312,8 @@ more iterations.
 
 The following misses and limits remain.
 
-* host_wq has no final report in this revision. Attempt 2 was in detailed
-  routing when this revision was made, with setup +1.25 ns at the slow corner
-  after global routing.
-* dma_wr has no final report in this revision. Attempt 2 was in detailed
-  routing when this revision was made, with setup +1.66 ns at the slow corner
+* dma_wr has no final report in this revision. Attempt 2 was in the final
+  report when this revision was made, with setup +1.66 ns at the slow corner
   after global routing.
 * rx has no final report in this revision. Attempt 3 was in detailed routing
   when this revision was made, with setup +0.36 ns at the slow corner after
