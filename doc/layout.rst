@@ -205,6 +205,7 @@ dma_cplgen   2        4,669   0       0.221  32.0  0.716  0.306   2.820  0.177  
 cont         3        7,137   0       2.036  4.1   1.834  0.463   5.704  0.199   0    0         pass    168.9
 host_wq      2        7,606   0       0.290  53.5  1.483  0.266   3.154  0.190   0    0         pass    80.7
 regs         2        9,510   0       0.382  37.4  1.281  0.345   3.101  0.178   0    0         pass    170.5
+dma_wr       2        14,049  0       0.450  50.7  1.883  0.280   3.293  0.166   0    0         pass    197.8
 host_rd      3        23,210  0       0.759  50.6  1.127  0.517   3.022  0.188   0    0         pass    183.8
 sched        3        36,613  4       1.394  66.2  1.115  0.343   2.975  0.174   0    0         pass    198.8
 host_wr      3        35,181  0       1.317  51.8  0.975  0.584   2.925  0.183   0    0         pass    200.3
@@ -220,8 +221,8 @@ expression of the completion beat count, which evaluates to the same 5 bits.
 Attempt 2 of host_np and 4 of dma_rd had passed on the same RTL and
 configuration, and their reports were lost in a restart of the machine, so
 both units were laid out again with the same cell counts and slacks. The runs
-of dma_wr, rx and dma_cplout had no final report when this revision was made
-and are given in the second table.
+of rx and dma_cplout had no final report when this revision was made and are
+given in the second table.
 
 The earlier runs of each unit are given in the following table, with the
 worst setup slack in ns from ``syn/pnr_check.py`` for a finished run, or
@@ -247,7 +248,6 @@ cont         2        pass, earlier repair settings                             
 host_wq      1        pass, earlier repair settings                                           final  +1.459
 regs         1        pass, earlier repair settings                                           final  +1.290
 dma_wr       1        pass, earlier repair settings, RTL before the posted read register      final  +2.010
-dma_wr       2        no final report in this revision, in the final report                   GRT    +1.66
 rx           1        stopped in detailed routing after the setup miss at global routing      GRT    -0.64
 rx           2        stopped in antenna repair at 0 violations, before the read register      GRT    +0.00
 rx           3        no final report in this revision, in detailed routing                   GRT    +0.36
@@ -312,9 +312,6 @@ more iterations.
 
 The following misses and limits remain.
 
-* dma_wr has no final report in this revision. Attempt 2 was in the final
-  report when this revision was made, with setup +1.66 ns at the slow corner
-  after global routing.
 * rx has no final report in this revision. Attempt 3 was in detailed routing
   when this revision was made, with setup +0.36 ns at the slow corner after
   global routing.

@@ -60,9 +60,9 @@ following table.
 | RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read. The posted buffer and the staging RAM register their read data in their own unit | tested at top level |
 
 This revision is not a release. A release needs `make pnr` to pass for every
-unit, where dma_wr, rx and dma_cplout have no final report with the
-committed configuration yet, and a known-issue list without a case of wrong
-data, where the very late completion under the FATAL_ONLY and OFF triggers
+unit, where rx and dma_cplout have no final report with the committed
+configuration yet, and a known-issue list without a case of wrong data,
+where the very late completion under the FATAL_ONLY and OFF triggers
 remains.
 
 ## Make targets
@@ -127,7 +127,7 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Cells and area after synthesis, 40 SRAM macros included | none | 296,160 cells, 9.39 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 14 of the 17 units. dma_wr, rx and dma_cplout have no final report in this revision | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 15 of the 17 units. rx and dma_cplout have no final report in this revision | `make pnr` |
 
 The formal proofs of the latest `make formal` run (eight at a time, 265 s in
 all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
@@ -173,8 +173,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 14 of the 17 units pass `syn/pnr_check.py` with the committed configuration, and dma_wr, rx and dma_cplout had no final report when this revision was made (Sanderling-RC Unit Layouts, sections 4 and 5) |
-| Layout of dma_wr | no final report | attempt 2 was in the final report with setup +1.66 ns (slow) after global routing (`make pnr`) |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 15 of the 17 units pass `syn/pnr_check.py` with the committed configuration, and rx and dma_cplout had no final report when this revision was made (Sanderling-RC Unit Layouts, sections 4 and 5) |
 | Layout of rx | no final report | attempt 3 was in detailed routing with setup +0.36 ns (slow) after global routing (`make pnr`) |
 | Layout of dma_cplout | no final report | attempt 2 was in detailed routing with setup +1.40 ns (slow) after global routing (`make pnr`) |
 | Hold before placement | open for rx | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,451 and 1,481 macro input pins (`make synth`). The layouts of dma_rd, sched and tracker repair it after the clock tree, and rx has no final report |
