@@ -271,7 +271,7 @@ finding, and its state in the latest run of ``make test``.
      - sign-off
      - Every unit is laid out again with the committed configuration and
        constraints.
-     - ``make pnr`` of every unit, read by ``syn/pnr_check.py``. 16 of the 17 units pass, and rx has no final report yet (Sanderling-RC Unit Layouts, section 5).
+     - ``make pnr`` of every unit, read by ``syn/pnr_check.py``. 16 of the 17 units pass, and rx misses hold by 0.033 ns at one SRAM pin (Sanderling-RC Unit Layouts, section 5).
    * - DR-28
      - No device sat below the link models, so every Type 1 configuration
        request of the tests was answered UR and a successful Type 1

@@ -206,6 +206,7 @@ cont         3        7,137   0       2.036  4.1   1.834  0.463   5.704  0.199  
 host_wq      2        7,606   0       0.290  53.5  1.483  0.266   3.154  0.190   0    0         pass    80.7
 regs         2        9,510   0       0.382  37.4  1.281  0.345   3.101  0.178   0    0         pass    170.5
 dma_wr       2        14,049  0       0.450  50.7  1.883  0.280   3.293  0.166   0    0         pass    197.8
+rx           3        22,582  8       3.082  27.3  0.716  -0.033  2.800  -0.002  0    0         fail    228.4
 dma_cplout   2        22,479  0       0.856  53.7  1.878  0.589   3.295  0.179   0    0         pass    138.5
 host_rd      3        23,210  0       0.759  50.6  1.127  0.517   3.022  0.188   0    0         pass    183.8
 sched        3        36,613  4       1.394  66.2  1.115  0.343   2.975  0.174   0    0         pass    198.8
@@ -221,9 +222,11 @@ stand for this revision. The other twelve units were laid out again on commit
 expression of the completion beat count, which evaluates to the same 5 bits.
 Attempt 2 of host_np and 4 of dma_rd had passed on the same RTL and
 configuration, and their reports were lost in a restart of the machine, so
-both units were laid out again with the same cell counts and slacks. The runs
-of rx had no final report when this revision was made and are given in the
-second table.
+both units were laid out again with the same cell counts and slacks. Attempt 3
+of rx met setup and routed with no violation, and missed hold by 0.033 ns at
+the slow corner and 0.002 ns at the fast corner at a write data pin of a
+posted-buffer macro, driven by a flop of the receive pipeline with no logic
+between.
 
 The earlier runs of each unit are given in the following table, with the
 worst setup slack in ns from ``syn/pnr_check.py`` for a finished run, or
@@ -251,7 +254,6 @@ regs         1        pass, earlier repair settings                             
 dma_wr       1        pass, earlier repair settings, RTL before the posted read register      final  +2.010
 rx           1        stopped in detailed routing after the setup miss at global routing      GRT    -0.64
 rx           2        stopped in antenna repair at 0 violations, before the read register      GRT    +0.00
-rx           3        no final report in this revision, in detailed routing                   GRT    +0.36
 dma_cplout   1        pass, earlier repair settings, 16-beat completion queue                 final  +1.126
 host_rd      1        stopped in detailed routing, RTL before the entry copies                GRT    -0.63
 host_rd      2        stopped in detailed routing, no time left                               GRT    +0.32
@@ -312,9 +314,12 @@ more iterations.
 
 The following misses and limits remain.
 
-* rx has no final report in this revision. Attempt 3 was in detailed routing
-  when this revision was made, with setup +0.36 ns at the slow corner after
-  global routing.
+* rx fails ``syn/pnr_check.py`` in attempt 3 on hold, -0.033 ns at the slow
+  corner and -0.002 ns at the fast corner, at a write data pin of a posted-
+  buffer macro after detailed routing. Setup is met with +0.716 ns, and every
+  net is routed with no violation. A larger hold margin at the macro pins of
+  rx has not been tried. rx has had three attempts, so the miss is listed with
+  this figure.
 * The completion ring of the tracker drives ``s_axi_rdata`` through the
   response unit of the host bridge with no flop, by design (section 1). Its
   two halves are laid out in the tracker and host_resp runs, each against

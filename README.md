@@ -60,9 +60,9 @@ following table.
 | RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read. The posted buffer and the staging RAM register their read data in their own unit | tested at top level |
 
 This revision is not a release. A release needs `make pnr` to pass for every
-unit, where rx has no final report with the committed configuration yet, and
-a known-issue list without a case of wrong data, where the very late
-completion under the FATAL_ONLY and OFF triggers remains.
+unit, where rx misses hold by 0.033 ns at one SRAM pin, and a known-issue
+list without a case of wrong data, where the very late completion under the
+FATAL_ONLY and OFF triggers remains.
 
 ## Make targets
 
@@ -126,7 +126,7 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Cells and area after synthesis, 40 SRAM macros included | none | 296,160 cells, 9.39 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units. rx has no final report in this revision | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units. rx routes and meets setup but misses hold by 0.033 ns (slow) | `make pnr` |
 
 The formal proofs of the latest `make formal` run (eight at a time, 265 s in
 all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
@@ -172,9 +172,8 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 16 of the 17 units pass `syn/pnr_check.py` with the committed configuration, and rx had no final report when this revision was made (Sanderling-RC Unit Layouts, sections 4 and 5) |
-| Layout of rx | no final report | attempt 3 was in detailed routing with setup +0.36 ns (slow) after global routing (`make pnr`) |
-| Hold before placement | open for rx | flop to SRAM macro pins miss hold by up to 0.799 ns (slow) and 0.353 ns (fast) before clock tree synthesis, at 1,451 and 1,481 macro input pins (`make synth`). The layouts of dma_rd, sched and tracker repair it after the clock tree, and rx has no final report |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 16 of the 17 units pass `syn/pnr_check.py` with the committed configuration (Sanderling-RC Unit Layouts, sections 4 and 5) |
+| Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). A larger hold margin at the macro pins of rx has not been tried |
 | Very late completion with trigger FATAL_ONLY or OFF | limit of the PCIe tag and timeout rules, wrong data | a completion that arrives more than two timeout periods after its request's first TX beat, while a newer request holds the same tag value and expects the same byte count, lower address and length, is taken as that request's data. Software avoids it with the trigger at ANY_UNCOR (the reset value) or a CTO above every device's completion latency (specification section 8.3) |
 | Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 20 took 265 s and 248 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
