@@ -105,8 +105,11 @@ ifneq ($(PNR_MACRO),)
   export PRE_FLOORPLAN_TCL =
   export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macro_place.tcl
   export TAPCELL_TCL      = $(PNR_DIR)/tapcell.tcl
-  # Extra hold margin of the repair at the macro pins only (repair.tcl)
-  export PNR_MACRO_HOLD_MARGIN = 0.2
+  # Extra hold margin of the repair at the macro pins only (repair.tcl):
+  # 0.2 ns, and 0.4 ns in rx, whose routed hold slack at a posted-buffer
+  # write data pin came out 0.033 ns short of zero with 0.2 ns
+  PNR_MACRO_HOLD_rx       = 0.4
+  export PNR_MACRO_HOLD_MARGIN = $(or $(PNR_MACRO_HOLD_$(UNIT)),0.2)
   PNR_BAND_EDGES         := $(shell echo $(PNR_MACRO_SIZE) | awk '{ \
                               low = $(CORE_MARGIN) + $(PNR_MACRO_INSET) + $$2; \
                               printf "%d %d %d", low, low + $(PNR_BAND) + 1, \
