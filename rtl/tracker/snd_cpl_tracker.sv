@@ -605,7 +605,9 @@ module snd_cpl_tracker
         live_next[i]  = 1'b0;
         timer_next[i] = 1'b0;
       end
-      if (quarantine[i] && (deadline_hit[i] || !ctl.link_up)) begin
+      // A timed-out value stays out of use until the link goes down, because
+      // the device may still answer it at any time before then
+      if (!ctl.link_up) begin
         quarantine_next[i] = 1'b0;
       end
       if (timeout[i]) begin
@@ -698,24 +700,31 @@ module snd_cpl_tracker
       if (txnp.valid && (txnp.tag == TAG_W'($unsigned(i)))) begin
         deadline[i] <= next_deadline;
       end
-      if (timeout[i]) begin
-        deadline[i] <= next_deadline;
-      end
     end
   end
 
   // ===========================================================================
   // Errors and status
   // ===========================================================================
+  // Every value timed out: no non-posted request can leave before link down,
+  // which the host sees as a host stall, raised once on entry
+  logic pool_dry;
+  logic pool_dry_q;
+
+  assign pool_dry = (quarantine == '1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      pool_dry_q    <= 1'b0;
       err.err       <= '0;
       err.hdr_valid <= 1'b0;
     end else begin
+      pool_dry_q               <= pool_dry;
       err.err                  <= '0;
       err.err[ERR_UNEXP_CPL]   <= unexpected;
       err.err[ERR_MALFORMED]   <= malformed;
       err.err[ERR_CPL_TIMEOUT] <= (timeout != '0);
+      err.err[ERR_HOST_STALL]  <= pool_dry && !pool_dry_q;
       err.hdr_valid            <= unexpected || malformed;
     end
   end
