@@ -374,7 +374,8 @@ or write-order queue.
 
 A host request held at the head of the AR or AW channel because of one port,
 or W data held for that port's P queue space, for one completion timeout
-period of that port raises a host stall error on that port. W time is summed
+period of that port raises a host stall error on that port, and so does a
+port whose tag values have all timed out (section 8.2). W time is summed
 over the whole burst and is not restarted by progress. Host stall is fatal,
 so the wait ends within about one timeout period unless the port's trigger is
 off. With the trigger off the block gives no such bound.
@@ -573,9 +574,18 @@ later is dropped as unexpected, so the request ends exactly once. An expired
 request fails with SLVERR and logs a completion timeout. Its release still
 waits for the write fence of any completion accepted before it.
 
-A tag value that timed out is kept out of use for one more timeout period, or
-until its port's link goes down, so that a late completion is dropped as
-unexpected rather than taken for a newer request.
+A tag value that timed out is kept out of use until its port's link goes
+down, so that a late completion is dropped as unexpected, however late it
+arrives, rather than taken for a newer request. A device may answer a
+request at any time until the link goes down, which discards its pending
+completions. Timed-out values leave the 32-value pool for that long, and the
+16 in flight are not reduced until more than 16 values have timed out. When
+every value of a port has timed out, no further non-posted request of the
+port can be sent, and the port raises one host stall error (section 9.1).
+Under the FATAL_ONLY trigger this contains the port, and the link down that
+follows returns the values. Under the ANY_UNCOR trigger the first timeout has
+already contained the port. Under the OFF trigger the non-posted requests of
+the port wait until its link goes down.
 
 8.3 Tracker pipeline rules
 --------------------------
@@ -597,32 +607,10 @@ document (Sanderling-RC Protocol Models, section 7).
   not yet released. It still waits for the fence of data accepted before the
   expiry, and no host beat of the request leaves with data.
 * A tag value freed by flush is reused only after any RX TLP in progress on
-  the port has ended. A value leaving its quarantine needs no such hold,
-  because a completion that started before the value was reused is dropped
-  by the first rule.
+  the port has ended. A timed-out value leaves its quarantine only when the
+  link goes down, and the flush at link down ends every request of the port.
 * After containment every beat of the port not yet presented on R carries
   the contained response, also for data that was released before.
-
-A very late completion is a limit of the PCIe tag and completion timeout
-rules, which every requester shares. A tag carries no generation, and a
-completer is not bound by the requester's timeout, so once a tag value is
-reused no check can tell a late completion from a current one. The
-quarantine of section 8.2 drops the completion of an expired request that
-arrives within two timeout periods of the request's first TX beat. A
-completion is taken as the data of another request only when all of the
-following hold:
-
-* the port's trigger is FATAL_ONLY or OFF, so the timeout did not contain
-  the port,
-* it arrives more than two timeout periods after its request's first TX
-  beat, while a newer request holds the same tag value,
-* its byte count, lower address and length agree with what the newer
-  request still expects.
-
-Software avoids it by keeping the trigger at ANY_UNCOR (the reset value),
-because containment takes the link down and the device discards its pending
-completions with it, or by programming CTO above the longest completion
-latency of every device on the port.
 
 9. Errors and Containment
 =========================
