@@ -35,6 +35,7 @@ module snd_containment_chk
   logic     [NUM_PORTS-1:0] seen_low;
   logic     [NUM_PORTS-1:0] seen_drained;
   logic     [NUM_PORTS-1:0] seen_release;
+  logic     [NUM_PORTS-1:0] was_normal;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     always_comb begin
@@ -48,6 +49,14 @@ module snd_containment_chk
 
     assign trigger[p]  = (events[p] & mask[p]) != '0;
     assign irq_port[p] = (err_status[p] & ~err_mask[p]) != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        was_normal[p] <= 1'b0;
+      end else begin
+        was_normal[p] <= (state[p] == PST_NORMAL);
+      end
+    end
 
     // Hold-down conditions seen since link_disable last rose
     always_ff @(posedge clk) begin
@@ -100,7 +109,7 @@ module snd_containment_chk
     a_flush_only_leaving :
     assert property (
       @(posedge clk) disable iff (!rst_n)
-      flush[p] |-> $past(state[p]) == PST_NORMAL && state[p] != PST_NORMAL
+      flush[p] |-> was_normal[p] && state[p] != PST_NORMAL
     );
 
     a_surprise_down :

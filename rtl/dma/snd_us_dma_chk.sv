@@ -65,37 +65,37 @@ module snd_us_dma_chk
     input logic [NUM_PORTS-1:0][TLP_KEEP_W-1:0] cpl_keep,
 
     // Internal
-    input logic [OUTSTANDING_W-1:0]                     outstanding,
-    input logic [    NUM_PORTS-1:0]                     wr_rd_en,
-    input logic [    NUM_PORTS-1:0][      PRX_HALF_W-1:0] wr_rd_half,
-    input worder_t                                      wr_order,
-    input logic [    NUM_PORTS-1:0]                     msi_rd_en,
-    input logic [    NUM_PORTS-1:0]                     ar_grant,
-    input logic [    NUM_PORTS-1:0][      RD_IDX_W-1:0] walk_idx,
-    input logic [    NUM_PORTS-1:0][               1:0] cmd_count,
-    input logic [    NUM_PORTS-1:0]                     resp_take,
-    input logic [    NUM_PORTS-1:0]                     resp_in_ready,
-    input logic [    NUM_PORTS-1:0]                     resp_out_valid,
-    input logic [    NUM_PORTS-1:0][      POST_IDX_W:0] resp_count,
-    input logic [    NUM_PORTS-1:0]                     resp_push,
-    input logic [              2:0]                     order_count,
-    input logic                                         skid_push,
-    input logic                                         skid_in_ready,
-    input logic [   SKID_CNT_W-1:0]                     skid_count,
-    input logic                                         skid_read,
-    input logic [    NUM_PORTS-1:0]                     beat_push,
-    input logic [    NUM_PORTS-1:0]                     beat_in_ready,
-    input logic [    NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beat_count,
-    input logic [    NUM_PORTS-1:0]                     hdr_push,
-    input logic [    NUM_PORTS-1:0]                     hdr_in_ready,
-    input logic [    NUM_PORTS-1:0]                     hdr_pop,
-    input logic [    NUM_PORTS-1:0]                     hdr_valid,
-    input logic [    NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_count,
+    input logic    [OUTSTANDING_W-1:0]                     outstanding,
+    input logic    [    NUM_PORTS-1:0]                     wr_rd_en,
+    input logic    [    NUM_PORTS-1:0][    PRX_HALF_W-1:0] wr_rd_half,
+    input worder_t                                         wr_order,
+    input logic    [    NUM_PORTS-1:0]                     msi_rd_en,
+    input logic    [    NUM_PORTS-1:0]                     ar_grant,
+    input logic    [    NUM_PORTS-1:0][      RD_IDX_W-1:0] walk_idx,
+    input logic    [    NUM_PORTS-1:0][               1:0] cmd_count,
+    input logic    [    NUM_PORTS-1:0]                     resp_take,
+    input logic    [    NUM_PORTS-1:0]                     resp_in_ready,
+    input logic    [    NUM_PORTS-1:0]                     resp_out_valid,
+    input logic    [    NUM_PORTS-1:0][      POST_IDX_W:0] resp_count,
+    input logic    [    NUM_PORTS-1:0]                     resp_push,
+    input logic    [              2:0]                     order_count,
+    input logic                                            skid_push,
+    input logic                                            skid_in_ready,
+    input logic    [   SKID_CNT_W-1:0]                     skid_count,
+    input logic                                            skid_read,
+    input logic    [    NUM_PORTS-1:0]                     beat_push,
+    input logic    [    NUM_PORTS-1:0]                     beat_in_ready,
+    input logic    [    NUM_PORTS-1:0][CPL_BEAT_CNT_W-1:0] beat_count,
+    input logic    [    NUM_PORTS-1:0]                     hdr_push,
+    input logic    [    NUM_PORTS-1:0]                     hdr_in_ready,
+    input logic    [    NUM_PORTS-1:0]                     hdr_pop,
+    input logic    [    NUM_PORTS-1:0]                     hdr_valid,
+    input logic    [    NUM_PORTS-1:0][ CPL_HDR_CNT_W-1:0] hdr_count,
 
     // Registered RAM read data
-    input logic [NUM_PORTS-1:0]                 post_rd_en,
-    input logic [NUM_PORTS-1:0][MEM_DATA_W-1:0] post_rd_data,
-    input logic [ MEM_DATA_W-1:0]               stage_rd_data,
+    input logic [ NUM_PORTS-1:0]                 post_rd_en,
+    input logic [ NUM_PORTS-1:0][MEM_DATA_W-1:0] post_rd_data,
+    input logic [MEM_DATA_W-1:0]                 stage_rd_data,
 
     // Staging reads of the beat engine
     input logic              stage_rd_en,
@@ -285,22 +285,28 @@ module snd_us_dma_chk
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gate
     a_gate_aw :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      aw_first && (m_axi_awid == MEM_ID_W'(p)) |-> !$past(gate[p]));
+    assert property (@(posedge clk) disable iff (!rst_n) aw_first && (m_axi_awid == MEM_ID_W'(p)) |-> !$past(
+        gate[p]
+    ));
 
     a_gate_ar :
     assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !ar_shown && ((m_axi_arid >> SLOT_W) == MEM_ID_W'(p)) |-> !$past(gate[p]));
+      m_axi_arvalid && !ar_shown && ((m_axi_arid >> SLOT_W) == MEM_ID_W'(p)) |-> !$past(
+        gate[p]
+    ));
 
     // W beats still owed to an issued AW go out without strobes
     a_gate_w_strobe :
     assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && !w_shown && (aw_id_q[aw_rd[5:0]] == MEM_ID_W'(p)) && $past(gate[p])
-        |-> (m_axi_wstrb == '0));
+      m_axi_wvalid && !w_shown && (aw_id_q[aw_rd[5:0]] == MEM_ID_W'(p)) && $past(
+        gate[p]
+    ) |-> (m_axi_wstrb == '0));
 
     a_gate_msi :
     assert property (@(posedge clk) disable iff (!rst_n)
-      msi_valid && !msi_held && (msi_port == PORT_W'(p)) |-> !$past(gate[p]));
+      msi_valid && !msi_held && (msi_port == PORT_W'(p)) |-> !$past(
+        gate[p]
+    ));
   end
 
   // ===========================================================================
@@ -611,13 +617,19 @@ module snd_us_dma_chk
   // until the next one, which ties the readers' two-cycle pipelines to the
   // registers behind the RAMs.
   a_stage_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$stable(stage_rd_data) |-> $past(stage_rd_en, STAGE_RD_LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      stage_rd_data
+  ) |-> $past(
+      stage_rd_en, STAGE_RD_LATENCY
+  ));
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_post_rd
     a_post_data_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(post_rd_data[p]) |-> $past(post_rd_en[p], STAGE_RD_LATENCY));
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        post_rd_data[p]
+    ) |-> $past(
+        post_rd_en[p], STAGE_RD_LATENCY
+    ));
   end
 
   a_order_depth :

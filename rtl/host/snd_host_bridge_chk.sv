@@ -32,18 +32,18 @@ module snd_host_bridge_chk
     input logic                                       rlast,
 
     // Decode results at acceptance
-    input logic                 ar_accept,
-    input logic [  NUM_PORTS:0] ar_dest,
-    input logic [HOST_ID_W-1:0] ar_id,
-    input logic [AXI_LEN_W-1:0] ar_len,
-    input logic [          2:0] ar_size,
-    input logic                 ar_cfg,
-    input logic                 aw_accept,
-    input logic [  NUM_PORTS:0] aw_dest,
-    input logic [HOST_ID_W-1:0] aw_id,
-    input logic [          1:0] r_src,
-    input rkind_e               r_kind,
-    input logic [          1:0] b_src,
+    input logic                   ar_accept,
+    input logic   [  NUM_PORTS:0] ar_dest,
+    input logic   [HOST_ID_W-1:0] ar_id,
+    input logic   [AXI_LEN_W-1:0] ar_len,
+    input logic   [          2:0] ar_size,
+    input logic                   ar_cfg,
+    input logic                   aw_accept,
+    input logic   [  NUM_PORTS:0] aw_dest,
+    input logic   [HOST_ID_W-1:0] aw_id,
+    input logic   [          1:0] r_src,
+    input rkind_e                 r_kind,
+    input logic   [          1:0] b_src,
 
     // Per-port tables
     input logic [NUM_PORTS-1:0]                rd_alloc_valid,
@@ -64,7 +64,7 @@ module snd_host_bridge_chk
     input logic    [NUM_PORTS-1:0][RT_IDX_W:0] rt_head,
     input logic    [NUM_PORTS-1:0]             rt_issue_adv,
     input logic    [NUM_PORTS-1:0]             spl_valid,
-    input logic    [NUM_PORTS-1:0][         5:0] spl_lines,
+    input logic    [NUM_PORTS-1:0][       5:0] spl_lines,
     input np_req_t [NUM_PORTS-1:0]             spl_req,
     input logic    [NUM_PORTS-1:0]             rty_valid,
     input np_req_t [NUM_PORTS-1:0]             rty_req,
@@ -162,12 +162,16 @@ module snd_host_bridge_chk
     a_ring_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         spl_valid[p] |-> (ring_used[p] + (RING_LINE_W + 1)'(spl_lines[p])) <=
-                         (RING_LINE_W + 1)'($unsigned(RING_LINES)));
+                         (RING_LINE_W + 1)'($unsigned(
+        RING_LINES
+    )));
 
     a_ring_use_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
         spl_valid[p] |-> (ring_used[p] + (RING_LINE_W + 1)'(spl_lines[p])) <=
-                         (RING_LINE_W + 1)'($unsigned(RING_USE_MAX)));
+                         (RING_LINE_W + 1)'($unsigned(
+        RING_USE_MAX
+    )));
     assert property (@(posedge clk) disable iff (!rst_n) cfgwr_count[p] <= (WQ_IDX_W + 1)'($unsigned(
         WQ_DEPTH
     )));
@@ -203,8 +207,11 @@ module snd_host_bridge_chk
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_gate
     a_gate_r_data :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rvalid && !r_shown && (r_src == 2'($unsigned(p))) && $past(cut[p]) |-> (r_kind != RK_DATA));
+    assert property (@(posedge clk) disable iff (!rst_n) rvalid && !r_shown && (r_src == 2'($unsigned(
+        p
+    ))) && $past(
+        cut[p]
+    ) |-> (r_kind != RK_DATA));
   end
 
   // ===========================================================================

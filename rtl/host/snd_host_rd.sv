@@ -166,8 +166,8 @@ module snd_host_rd
   logic                   issue_cfg_q;
   logic                   issue_type1_q;
 
-  assign ent       = issue_q[IDX_W-1:0];
-  assign spl_has   = (issue_q != tail_q);
+  assign ent     = issue_q[IDX_W-1:0];
+  assign spl_has = (issue_q != tail_q);
 
   always_comb begin
     alloc_line             = '0;
@@ -246,7 +246,7 @@ module snd_host_rd
   logic                   r_retire;
 
   logic [      LINES-1:0] line_valid_q;
-  cst_e                   line_st       [LINES];
+  cst_e                   line_st           [LINES];
 
   // Copy of the entry at head_q
   logic [  HOST_ID_W-1:0] head_id_q;
@@ -430,9 +430,9 @@ module snd_host_rd
   // An allocation or a grant into the entry that is at issue_q or head_q next
   // cycle is copied from the inputs, because the table takes the same write
   // only at that edge.
-  assign issue_fill = alloc_fire && (tail_q == issue_next);
-  assign head_fill  = alloc_fire && (tail_q == head_next);
-  assign head_split = spl_grant && (issue_q == head_next);
+  assign issue_fill     = alloc_fire && (tail_q == issue_next);
+  assign head_fill      = alloc_fire && (tail_q == head_next);
+  assign head_split     = spl_grant && (issue_q == head_next);
 
   // Issue entry copy
   always_ff @(posedge clk) begin

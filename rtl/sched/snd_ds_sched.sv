@@ -246,9 +246,9 @@ module snd_ds_sched
 
   // Non-posted requests carry at most one DW, so their data need is one
   // credit or none and the check does not wait on the queue head
-  logic np_has_data;
-  logic npd_ok_none;
-  logic npd_ok_one;
+  logic                 np_has_data;
+  logic                 npd_ok_none;
+  logic                 npd_ok_one;
 
   assign np_has_data = hdr_has_data(np_head_hdr);
   assign p_need      = data_credits(p_head_hdr);
@@ -329,10 +329,10 @@ module snd_ds_sched
   // Consumed counters restart with the partner's limits at link up
   always_ff @(posedge clk) begin
     if (!rst_n || link_rise) begin
-      ph_used   <= '0;
-      pd_used   <= '0;
-      nph_used  <= '0;
-      npd_used  <= '0;
+      ph_used  <= '0;
+      pd_used  <= '0;
+      nph_used <= '0;
+      npd_used <= '0;
     end else begin
       if (p_take) begin
         ph_used <= ph_used + 1'b1;
@@ -413,8 +413,7 @@ module snd_ds_sched
   logic            cpl_go;
 
   // Round robin, requests above the last winner first
-  function automatic logic [SRCS-1:0] rr_pick(input logic [SRCS-1:0] request,
-                                              input logic [SRCS-1:0] last);
+  function automatic logic [SRCS-1:0] rr_pick(input logic [SRCS-1:0] request, input logic [SRCS-1:0] last);
     logic [  SRCS-1:0] above;
     logic [2*SRCS-1:0] doubled;
     logic [2*SRCS-1:0] first;
