@@ -13,7 +13,7 @@ requirements gave findings DR-15 to DR-20, which were settled in the
 specification before the affected units were written. A review of the RTL
 against the SRAM macros, the specification text and power-up state gave
 findings DR-21 to DR-25. A review of the RTL against the unit layouts and
-the known issues gave findings DR-26 to DR-28.
+the known issues gave findings DR-26 to DR-29.
 
 2. Findings
 ===========
@@ -74,8 +74,7 @@ finding, and its state in the latest run of ``make test``.
        reused, and the late completion of the first read passed as data of
        the second.
      - data corruption
-     - A timed-out tag value stays unused for one more timeout period or
-       until link down.
+     - A timed-out tag value stays unused until link down (DR-29).
      - ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_model_cases.late_cpl_in_quarantine``. Passes in ``make test``.
    * - DR-07
      - A device that stopped returning posted credits filled its P queue,
@@ -222,9 +221,8 @@ finding, and its state in the latest run of ``make test``.
      - Section 8.3 gave the late completion after the quarantine without its
        condition, so it read as a design defect.
      - documentation
-     - It is stated as a limit of the PCIe tag and completion timeout rules,
-       with the conditions under which it happens and the settings that
-       avoid it.
+     - It was stated as a limit of the PCIe tag and completion timeout
+       rules. DR-29 removed the limit, and section 8.3 no longer has it.
      - ``test_tracker_paths.timeout_tag_reuse_late_completion``,
        ``test_model_cases.late_cpl_in_quarantine``. Passes in ``make test``.
    * - DR-25
@@ -282,3 +280,15 @@ finding, and its state in the latest run of ``make test``.
        cocotbext-pcie's own root complex for comparison.
      - ``test_type1.type1_through_switch``,
        ``test_rc_compare.compare_switch_with_library_rc``. Passes in ``make test``.
+   * - DR-29
+     - With the fatal-only or off trigger, a completion that arrived more
+       than two timeout periods after its request, after the quarantine had
+       ended, was taken as the data of a newer read that reused the tag value
+       and expected the same byte count, lower address and length.
+     - data corruption
+     - A timed-out tag value stays out of use until link down. A port whose
+       32 values have all timed out raises one host stall error, which
+       contains it under the fatal-only trigger.
+     - ``test_tracker_paths.timeout_tag_reuse_late_completion``,
+       ``test_tracker_paths.very_late_completion_reads``,
+       ``test_tracker_paths.tag_pool_dry``. TBD

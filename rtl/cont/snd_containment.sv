@@ -212,15 +212,16 @@ module snd_containment
     // =========================================================================
     // Status and first-error log
     // =========================================================================
-    // Sources are taken in a fixed order when several log in one cycle
+    // Sources are taken in a fixed order when several log in one cycle. A
+    // headerless error of the same source and cycle never names the header.
     always_comb begin
       log_take   = 1'b0;
       log_code_d = ERR_MALFORMED;
       log_hdr_d  = source_hdr[0];
       for (int source = SOURCES - 1; source >= 0; source--) begin
-        if (source_hdr_valid[source] && (source_err[source] != '0)) begin
+        if (source_hdr_valid[source] && ((source_err[source] & ERR_HDR_MASK) != '0)) begin
           log_take   = 1'b1;
-          log_code_d = first_code(source_err[source]);
+          log_code_d = first_code(source_err[source] & ERR_HDR_MASK);
           log_hdr_d  = source_hdr[source];
         end
       end

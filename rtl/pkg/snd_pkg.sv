@@ -302,6 +302,8 @@ package snd_pkg;
 
   localparam err_vec_t ERR_FATAL_MASK = 14'b00_0000_0011_1111;
   localparam err_vec_t ERR_UNCOR_MASK = 14'b01_1111_1111_1111;
+  // Errors logged with the header of their TLP
+  localparam err_vec_t ERR_HDR_MASK = 14'b11_0111_0100_1011;
 
   // ===========================================================================
   // Unit-to-unit codes

@@ -707,24 +707,21 @@ module snd_cpl_tracker
   // Errors and status
   // ===========================================================================
   // Every value timed out: no non-posted request can leave before link down,
-  // which the host sees as a host stall, raised once on entry
+  // which the host sees as a host stall, raised once with the last timeout
   logic pool_dry;
-  logic pool_dry_q;
 
-  assign pool_dry = (quarantine == '1);
+  assign pool_dry = (quarantine_next == '1) && (quarantine != '1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pool_dry_q    <= 1'b0;
       err.err       <= '0;
       err.hdr_valid <= 1'b0;
     end else begin
-      pool_dry_q               <= pool_dry;
       err.err                  <= '0;
       err.err[ERR_UNEXP_CPL]   <= unexpected;
       err.err[ERR_MALFORMED]   <= malformed;
       err.err[ERR_CPL_TIMEOUT] <= (timeout != '0);
-      err.err[ERR_HOST_STALL]  <= pool_dry && !pool_dry_q;
+      err.err[ERR_HOST_STALL]  <= pool_dry;
       err.hdr_valid            <= unexpected || malformed;
     end
   end

@@ -54,7 +54,7 @@ module snd_cpl_tracker_chk
 
   localparam logic [MRD_BYTES_W-1:0] MAX_READ_BYTES = MRD_BYTES_W'(512);
   localparam err_vec_t TRK_ERRS = err_vec_t'((1 << ERR_MALFORMED) | (1 << ERR_UNEXP_CPL) |
-                                             (1 << ERR_CPL_TIMEOUT));
+                                             (1 << ERR_CPL_TIMEOUT) | (1 << ERR_HOST_STALL));
 
   function automatic int ones(input logic [TAGS-1:0] vec);
     int total;
