@@ -10,9 +10,10 @@ the RTL that implements it. The message model (``model/snd_msg.m``) follows
 the TLPs, AXI transfers and port events of one port as atomic messages and
 checks response ownership, data, order and deadlock. The pipeline model
 (``model/snd_tag.m``) follows the tracker's tag pipeline cycle by cycle and
-checks that every request ends exactly once and that every tag value is
-allocated and freed exactly once. Both run at the smallest sizes at which
-requests meet on one tag, one fence or one queue.
+checks that every request ends exactly once, that every tag value is
+allocated and freed exactly once, and that no completion is taken for
+another request however late it arrives. Both run at the smallest sizes at
+which requests meet on one tag, one fence or one queue.
 
 ``make model`` generates each checker with rumur, compiles it with
 ``gcc -std=c11 -O2 -mcx16`` and runs it with a limit of 300 seconds. It runs
@@ -43,7 +44,7 @@ Scheduler              P queue, NP queue with P-count stamps, completion of
                        the device read with its stamp and RO bit
 Tracker                two tag values, FIFO free list, acceptance with the
                        lower address check, one pending release per tag,
-                       timer, quarantine, flush
+                       timer, quarantine until link down, flush
 Upstream bridge        post_seq and post_retired, retirement in arrival
                        order, AW in order behind an interrupt message,
                        in-order BRESP, interrupt message at the queue head,
@@ -51,8 +52,8 @@ Upstream bridge        post_seq and post_retired, retirement in arrival
 Memory                 one location written by device writes at BRESP and
                        read at the R beat
 Device                 answers host reads in one or two completions with RO
-                       or IDO, sends posted TLPs and one read, may never
-                       answer
+                       or IDO at any time until the link goes down, or
+                       never, and sends posted TLPs and one read
 Link and software      containment, surprise link down, ``dl_up`` falling
                        under ``link_disable``, release bit, relink
 =====================  ======================================================
@@ -134,6 +135,13 @@ these sizes, so the sticky fence-met bit and the clearing of passed IDO table
 entries are not exercised. They are left to the SymbiYosys proofs and the
 concurrent assertions.
 
+No tag value is used by both host requests, because the free list is FIFO
+and with two values the second read always takes the value that the first
+did not. A late completion therefore meets only its own quarantined value
+here. The message model reaches a dry pool (both values timed out), which
+only a link down ends, but no request waits on it at these sizes. Tag reuse
+and a read waiting on a dry pool are checked in the pipeline model.
+
 3. Pipeline Model
 =================
 
@@ -142,10 +150,11 @@ concurrent assertions.
 
 One rule is one clock cycle. Its inputs are a host AR, an MRd leaving on TX,
 an RX beat (the sop of a completion for one open request, or the next beat),
-a split choice, a timer expiry of one tag, a fence met for one tag, the end
-of one tag's quarantine, a flush, a relink and RREADY. The stages are
-applied in the order given in the following table, so that a stage sees what
-the stages above it wrote in the same cycle.
+a split choice, a timer expiry of one tag, a fence met for one tag, a flush
+(containment or link down), a relink (link down and up after the flush) and
+RREADY. The trigger mode is chosen at reset. The stages are applied in the
+order given in the following table, so that a stage sees what the stages
+above it wrote in the same cycle.
 
 =====  ======================  =============================================
 Order  Stage                   Action
@@ -171,14 +180,22 @@ Order  Stage                   Action
                                unreleased lines and is quarantined
 9      Flush                   every live tag ends, every unreturned line
                                takes the contained response
-10     Fence, quarantine end,  sticky met bit set, quarantined value leaves,
-       relink                  link back with RX TLP lost and quarantine
-                               cleared
-11     Held values             values freed by flush or quarantine join the
-                               free list once no RX TLP is in progress
+10     Fence, relink           sticky met bit set, link back with the RX TLP
+                               in progress and the device's pending
+                               completions lost, every timed-out value freed
+11     Held values             values freed by flush join the free list once
+                               no RX TLP is in progress
 12     R load                  the R output register loads the next line of
                                the oldest read, fed from the release stage
+13     Host stall              a pool whose every value has timed out raises
+                               a host stall on entry
 =====  ======================  =============================================
+
+The trigger decides which errors of the model make a flush due in the next
+cycle. A timeout does so under ANY_UNCOR, and a host stall under FATAL_ONLY
+and ANY_UNCOR.
+Under OFF neither does, and a read that finds the pool dry waits until a
+link down.
 
 3.2 Sizes
 ---------
@@ -188,11 +205,16 @@ The sizes of the pipeline model are given in the following table.
 =========================  =====  ==========================================
 Item                       Size   Note
 =========================  =====  ==========================================
-Host reads                 3      so that a tag value is reused
+Host reads                 3      so that a tag value is reused, or a read
+                                  waits on a dry pool
 Read-table entries         2
 Tag values                 2
 Lines per read             2      a completion takes one beat per line
-Flushes                    1      followed by at most one relink
+Trigger modes              3      OFF, FATAL_ONLY and ANY_UNCOR, one start
+                                  state each
+Flushes                    1      at any point, plus every flush that is due
+                                  and a link down whenever the pool is dry,
+                                  each followed by one relink
 =========================  =====  ==========================================
 
 3.3 Properties
@@ -223,7 +245,13 @@ The properties of the pipeline model are given in the following table.
      - R load
    * - A live tag owns a busy read, one tag per read.
      - every state
-   * - Every run reaches a settled state.
+   * - A live tag value serves only its own request. No completion that the
+       device can still send, and no RX TLP in progress, belongs to another
+       request than the one that holds the value.
+     - every state
+   * - A ring line written by a completion holds the data of its own read.
+     - every state
+   * - Every run issues all its reads and reaches a settled state.
      - every state (section 4)
 
 3.4 Left out
@@ -234,7 +262,11 @@ counters (a pending release is met by an input at any later cycle, and a new
 acceptance clears the met bit, which is the later-stamp rule), the ring
 allocator (lines are fixed per read-table entry), byte counts inside a line,
 completions longer than two beats, unexpected completions other than late
-ones, and more than one timer expiry in one cycle.
+ones, and more than one timer expiry in one cycle. The limit of 16 reads in
+flight out of 32 values is not modelled. The read table and the pool have
+two entries each, so one timed-out value already halves the reads in
+flight. Errors other than the timeout and the host stall are covered by the
+flush that can occur at any point.
 
 4. Running
 ==========
@@ -246,8 +278,9 @@ Item                 Setting
 ===================  =======================================================
 Generator            rumur v2025.02.02, ``--deadlock-detection stuttering``
 Compiler             gcc 12, ``-std=c11 -O2 -mcx16``, ``-lpthread``
-Threads              rumur default (one per hardware thread)
-Limit                300 s per model, ``make -C model LIMIT=...``
+Threads              ``make model THREADS=...``, 0 by default (one per
+                     hardware thread)
+Limit                300 s per model, ``make model LIMIT=...``
 Output               ``build/model/<model>.log``
 ===================  =======================================================
 
@@ -256,28 +289,36 @@ request, TLP or tag advances, or the port moves on through containment,
 drain and relink), so the state graph has no cycle other than a state
 repeating itself. Deadlock and livelock are therefore both caught as a state
 whose enabled rules all leave it unchanged. A settled state (no open host
-request, nothing queued or outstanding, no live tag) is allowed to idle by
-toggling one bit and is not reported.
+request, nothing queued or outstanding, no live tag, and in the pipeline
+model every read of the run issued) is allowed to idle by toggling one bit
+and is not reported.
+
+Under OFF a read that finds the pool dry waits for a link down, which the
+pipeline model allows whenever every value has timed out. Without that link
+down the checker reports a deadlock, in which the third read waits on two
+timed-out values after the run's one fault was spent.
 
 Cover statements mark the cases that the models exist for, such as a
 completion overwriting an unmet release, an IDO completion released past
 another function's write, a write drained after a fault, a release written
 before the drain ended, a completion accepted in its timer's last cycle, a
-flush during an RX TLP and a freed value held for an RX TLP. Each must be hit
-for the run to pass.
+flush during an RX TLP, a freed value held for an RX TLP, a late completion
+dropped after two later reads, a host stall under FATAL_ONLY and under OFF,
+and a link down that ends a dry pool with reads waiting. Each must be hit for
+the run to pass.
 
 5. Results
 ==========
 
-The results of ``make model`` are given in the following table. The times
-were measured on a shared 8-thread host under load from other builds, so
-they vary from run to run.
+The results of ``make model THREADS=4`` are given in the following table.
+The times were measured on a shared 8-thread host under load from other
+builds, so they vary from run to run.
 
 =========  ==========  ============  =======  ========  ======================
 Model      States      Rules fired   Time     Result    Covers
 =========  ==========  ============  =======  ========  ======================
-snd_msg    5,414,608   34,831,374    129 s    no error  14 of 14 hit
-snd_tag    37,628      511,776       49 s     no error  9 of 9 hit
+snd_msg    5,047,472   31,016,414    89 s     no error  17 of 17 hit
+snd_tag    28,732      210,449       10 s     no error  14 of 14 hit
 =========  ==========  ============  =======  ========  ======================
 
 An earlier message model, with three posted TLPs, MSI and INTx as separate
@@ -298,37 +339,51 @@ given in the following table.
 =====  =================================  ==================================
 ID     Alternative                        Counterexample
 =====  =================================  ==================================
-MC-1   A quarantined value rejoins the    Read A's completion starts (sop
-       free list as soon as the           lookup passes) and A expires in
-       quarantine ends                    the same cycle. The quarantine
-                                          ends while A's completion is still
+MC-1   A timed-out value rejoins the      Read A's completion starts (sop
+       free list as soon as a             lookup passes) and A expires in
+       quarantine of one timeout period   the same cycle. The quarantine
+       ends                               ends while A's completion is still
                                           on RX, read C takes the value, and
                                           A's last beat is accepted as C's
                                           data before C's MRd was even sent.
-MC-2   A device may answer later than     Read B expires, and the first of
-       the quarantine (no bound on late   its two split completions is
-       completions)                       dropped on the quarantined value.
-                                          The value is freed and given to
-                                          read C, whose first completion is
-                                          accepted. B's second completion
-                                          then matches C's expected lower
-                                          address and is returned as C's
-                                          data.
+MC-2   A timed-out value leaves its       Read A expires before any of its
+       quarantine after one timeout       completions arrives, and its
+       period, and a device may answer    value rejoins the free list when
+       later than that                    the quarantine ends. Read B takes
+                                          the other value and read C takes
+                                          A's. A's completion arrives in
+                                          that cycle, matches the lower
+                                          address that C expects, and is
+                                          written into C's ring lines
+                                          before C's MRd was sent.
 =====  =================================  ==================================
 
-MC-1 is fixed in the model (``HOLD_QUAR``) by holding a value that leaves
-the quarantine, like one freed by flush, until no RX TLP is in progress.
-MC-2 is the limit of the quarantine itself. A completion is dropped only if
-it arrives within one more timeout period, and the model keeps that
-assumption (``LATE_BOUND``). No check of byte count or lower address can
-tell a very late completion from a current one.
+Both are closed by keeping a timed-out value out of use until the link goes
+down (interface specification, section 8.2), which is the rule the models
+now follow. The link down ends the RX TLP in progress and discards the
+device's pending completions, so no completion of an expired request can
+meet a value that a newer request holds, however late it comes. The hold on
+the quarantine end that closed MC-1 and the bound on late completions that
+MC-2 rested on are no longer needed and were removed from the models.
+
+With the quarantine of one timeout period restored, the pipeline model fails
+within six cycles. The first invariant to fail is that a live tag value
+serves only its own request, when read C takes the value while A's
+completion can still arrive. Without that invariant, the ring line invariant
+fails on the trace of the table. The message model cannot show MC-2,
+because no value is used by two requests there (section 2.4). It also passes
+with that quarantine and unbounded late completions.
 
 6.2 Shown by seeded faults
 --------------------------
 
 Each rule of the following table was removed from a copy of a model, and the
 copy failed as shown. These runs show that the checks can fail, and each
-names a rule that the RTL must keep.
+names a rule that the RTL must keep. The three rows of the pipeline model
+(the last three) were run on the current model. The seven rows of the
+message model were run on its revision before timed-out values were held
+until link down, which differs from the current one only in the end of the
+quarantine, and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -352,7 +407,8 @@ names a rule that the RTL must keep.
    * - Drain waits for outstanding writes
      - drain ended with posted TLPs not retired
    * - Acceptance rechecks the tag at the last beat
-     - completion accepted into a freed tag
+     - completion accepted into a timed-out tag (read of its undefined
+       state)
    * - A pending release written in the cycle of a release starts after the
        released lines
      - line released twice
@@ -362,24 +418,38 @@ names a rule that the RTL must keep.
 6.3 Directed tests
 ------------------
 
-Each counterexample becomes a directed top-level test. The tests are given
-in the following table.
+Each counterexample becomes a directed top-level test, and the dry pool of
+section 3.1 has one as well. The tests are given in the following table.
 
 ==========================  ==================================================
 Test                        Stimulus and expected result
 ==========================  ==================================================
-quarantine_hold_mid_tlp     CTO 50. Read A's two-beat completion sends its
-                            first beat, and the link model holds the last
-                            beat for 120 us while reads are issued until A's
-                            tag value has been through the quarantine. A is
-                            answered SLVERR once, the held TLP is dropped as
-                            unexpected at its last beat, and every later read
-                            returns its own data.
-late_cpl_in_quarantine      Read B times out, its completions arrive within
-                            one more timeout period, and B's tag value is
-                            then reused. B's completions are dropped as
-                            unexpected and the reusing read returns its own
-                            data (the bounded case of MC-2).
+quarantine_hold_mid_tlp     CTO 50, trigger OFF. Read A's two-beat
+                            completion sends its first beat, and the link
+                            model holds the last beat for 120 us while later
+                            reads are issued. A is answered SLVERR once, A's
+                            tag value is not used again, the held TLP is
+                            dropped as unexpected at its last beat, and every
+                            later read returns its own data (MC-1).
+late_cpl_in_quarantine      Read B times out, and its two split completions
+                            arrive more than one timeout period later while
+                            other values cycle. B's value is not used again,
+                            both completions are dropped as unexpected, and
+                            every other read returns its own data (MC-2).
+very_late_completion_reads  Trigger FATAL_ONLY or OFF. Several reads time
+                            out while newer reads of the same size and low
+                            address bits run, and the old completions arrive
+                            3 to 6 timeout periods late among the newer
+                            ones. Each late completion is dropped as
+                            unexpected, every newer read returns its own
+                            data, and the port stays NORMAL (MC-2).
+tag_pool_dry                32 reads are never answered, so every tag value
+                            of the port times out and one host stall is
+                            raised. Under FATAL_ONLY the port is contained
+                            and a later read takes the contained response.
+                            Under OFF the port stays NORMAL and a later read
+                            waits with no MRd until the link goes down. Reads
+                            work again after the relink.
 released_data_gated         Port 0's read completion is released while port
                             1 streams R, and port 0 is contained before its
                             first R beat is presented. Every beat of the read
@@ -436,12 +506,10 @@ No.  Choice
      lines (6.2).
 8    Payload beats are written to the ring only while the tag is live, so a
      TLP whose request expired mid-TLP writes nothing.
-9    A value leaving the quarantine is held, like one freed by flush, until
-     no RX TLP is in progress (MC-1). The RTL closes MC-1 another way: a
-     completion whose request ended after its first beat is dropped (the
-     interface specification, section 8.3), so it holds no value back. That
-     variant is not in the model, and it is covered by the directed test
-     ``quarantine_hold_mid_tlp``.
+9    A timed-out value stays quarantined until the link goes down, and the
+     link down ends the RX TLP in progress and the device's pending
+     completions (6.1). A late completion of an expired request is dropped
+     at any time before then.
 10   Every pending release whose fence is met is released in the same
      cycle, and the R output register loads from the release stage.
 11   A new acceptance leaves its pending release unmet until the fence input
@@ -449,7 +517,8 @@ No.  Choice
 12   Containment is an event that can occur at any point while the port is
      up, and errors otherwise act as with the trigger off. This covers every
      trigger mode, because each mode contains the port at some error and the
-     model tries every point.
+     model tries every point. The pipeline model adds the trigger modes for
+     the timeout and the host stall, whose flush is due in the next cycle.
 13   RO and IDO modes are on. A mode that is off acts as TLPs with the bit
      clear, which the device also sends.
 14   INTx messages and MSI share one kind, because they are fenced and
@@ -459,11 +528,14 @@ No.  Choice
      alternate between the functions.
 16   Memory applies a write at its BRESP and a read samples memory at its R
      beat, which is the latest visibility AXI allows.
-17   A device answers only requests it has received, and a late completion
-     of an expired request arrives before the quarantine ends (MC-2).
+17   A device answers only requests it has received, and it may answer an
+     expired request at any time until the link goes down (MC-2).
 18   The flush hold of the interface specification (section 8.3) cannot be
      reached in the models, because a flushed value is only reallocated
      after a relink, and a relink ends the RX TLP in progress. It is kept.
 19   Configuration completions are not modelled, so matching them by
      requester ID and tag alone is not checked here.
+20   A link down can occur in the pipeline model whenever every tag value
+     has timed out, besides the one fault at any point. Under OFF it is the
+     only way out of a dry pool (section 4).
 ===  ========================================================================

@@ -3,12 +3,14 @@
 # Murphi model checks with rumur
 # =============================================================================
 
-BUILD  ?= ../build/model
-LIMIT  ?= 300
-MODELS := snd_msg snd_tag
+BUILD   ?= ../build/model
+LIMIT   ?= 300
+THREADS ?= 0
+MODELS  := snd_msg snd_tag
 
+# THREADS 0 lets the checker take one thread per hardware thread
 RUMUR      := rumur
-RUMUR_OPTS := --deadlock-detection stuttering
+RUMUR_OPTS := --deadlock-detection stuttering --threads $(THREADS)
 CC         := gcc
 CFLAGS     := -std=c11 -O2 -mcx16
 LDLIBS     := -lpthread

@@ -13,7 +13,6 @@ const
   TAGS       : 2;     -- tag values
   LINES      : 2;     -- completion ring lines per host read
   FUNCS      : 2;     -- device functions
-  LATE_BOUND : true;  -- a late completion arrives within the quarantine
   RO_MODE    : true;  -- relaxed ordering enabled
   IDO_MODE   : true;  -- ID-based ordering enabled
   FAULTS     : true;  -- one containment or surprise link down in the run
@@ -168,6 +167,11 @@ begin
   return true;
 end;
 
+function pool_dry() : boolean;
+begin
+  return forall t : tag_t do tag[t].st = TS_QUAR end;
+end;
+
 procedure free_tag(t : tag_t);
 begin
   undefine tag[t];
@@ -251,6 +255,7 @@ end;
 procedure contain();
 begin
   if !contained then
+    cover "containment with a dry tag pool" pool_dry();
     contained := true;
     link_disable := true;
     flush_port();
@@ -271,7 +276,8 @@ begin
   link_disable := true;
   flush_port();
 
-  -- quarantined tag values return
+  -- timed-out tag values return only here
+  cover "link down returns a dry tag pool" pool_dry();
   for t : tag_t do
     if tag[t].st = TS_QUAR then
       free_tag(t);
@@ -307,6 +313,7 @@ begin
   endif;
 
   -- lookup and byte count check, unexpected or malformed is dropped
+  cover "late completion dropped on a timed-out value" tag[t].st = TS_QUAR;
   if tag[t].st != TS_BUSY | first != tag[t].next then
     return;
   endif;
@@ -523,9 +530,11 @@ begin
 end;
 
 -- =============================================================================
--- Tracker timers, quarantine and release
+-- Tracker timers and release
 -- =============================================================================
 
+-- A timed-out value stays quarantined until link down, because the device
+-- may answer it at any time before then.
 ruleset t : tag_t do
   rule "completion timeout"
     tag[t].st = TS_BUSY & tag[t].armed
@@ -534,21 +543,6 @@ ruleset t : tag_t do
     fail_lines(tag[t].owner, false);
     undefine tag[t];
     tag[t].st := TS_QUAR;
-  end;
-
-  rule "quarantine end"
-    tag[t].st = TS_QUAR
-  ==>
-  begin
-    if LATE_BOUND then
-      for h : host_t do
-        if dhost[h].open & dhost[h].tag = t then
-          undefine dhost[h];
-          dhost[h].open := false;
-        endif;
-      end;
-    endif;
-    free_tag(t);
   end;
 
   rule "release"

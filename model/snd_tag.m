@@ -8,12 +8,10 @@
 -- =============================================================================
 
 const
-  READS      : 3;     -- host reads in one run
-  SLOTS      : 2;     -- read table entries
-  TAGS       : 2;     -- tag values
-  LINES      : 2;     -- completion ring lines per read
-  LATE_BOUND : true;  -- a late completion arrives within the quarantine
-  HOLD_QUAR  : true;  -- quarantine end also waits for the RX TLP to end
+  READS : 3;  -- host reads in one run
+  SLOTS : 2;  -- read table entries
+  TAGS  : 2;  -- tag values
+  LINES : 2;  -- completion ring lines per read
 
 type
   req_t    : 0..READS-1;
@@ -25,7 +23,8 @@ type
   line_t   : 0..LINES-1;
   upto_t   : 0..LINES;
 
-  tstate_t : enum { TS_FREE, TS_BUSY, TS_QUAR, TS_HOLD };
+  tstate_t  : enum { TS_FREE, TS_BUSY, TS_QUAR, TS_HOLD };
+  trigger_t : enum { TRIG_OFF, TRIG_FATAL_ONLY, TRIG_ANY_UNCOR };
 
   line_r : record
     filled : boolean;  -- payload written (ghost)
@@ -63,30 +62,31 @@ type
   end;
 
 var
-  slot      : array [slot_t] of slot_r;
-  tag       : array [tag_t] of tag_r;
-  free_list : array [tag_t] of tag_t;
-  free_n    : tcount_t;
-  reqs_left : rsel_t;
-  contained : boolean;
-  flush_left: boolean;
-  link_left : boolean;
+  slot        : array [slot_t] of slot_r;
+  tag         : array [tag_t] of tag_r;
+  free_list   : array [tag_t] of tag_t;
+  free_n      : tcount_t;
+  reqs_left   : rsel_t;
+  trigger     : trigger_t;
+  contained   : boolean;
+  flush_left  : boolean;  -- one fault of any kind in the run
+  contain_due : boolean;  -- error of the trigger's classes last cycle
 
   -- RX TLP in progress, captured on its sop beat
-  rx_active : boolean;
-  rx_req    : req_t;
-  rx_tag    : tag_t;
-  rx_first  : upto_t;
-  rx_count  : upto_t;
-  rx_beat   : upto_t;
-  rx_ok     : boolean;
+  rx_active   : boolean;
+  rx_req      : req_t;
+  rx_tag      : tag_t;
+  rx_first    : upto_t;
+  rx_count    : upto_t;
+  rx_beat     : upto_t;
+  rx_ok       : boolean;
 
   -- R output register
-  r_valid   : boolean;
-  r_slot    : slot_t;
+  r_valid     : boolean;
+  r_slot      : slot_t;
 
-  dev       : array [req_t] of dev_r;
-  idle_phase: boolean;
+  dev         : array [req_t] of dev_r;
+  idle_phase  : boolean;
 
 -- =============================================================================
 -- Helpers
@@ -101,10 +101,10 @@ begin
   free_n := free_n + 1;
 end;
 
--- a value leaving a flush or the quarantine waits for the RX TLP to end
-procedure leave_tag(t : tag_t; hold : boolean);
+-- a value freed by flush waits for the RX TLP to end
+procedure leave_tag(t : tag_t);
 begin
-  if hold & rx_active then
+  if rx_active then
     cover "freed tag value held for an RX TLP" true;
     undefine tag[t];
     tag[t].st := TS_HOLD;
@@ -132,6 +132,11 @@ begin
   slot[s].lines[l].err := false;
 end;
 
+function pool_dry() : boolean;
+begin
+  return forall t : tag_t do tag[t].st = TS_QUAR end;
+end;
+
 function oldest_slot(s : slot_t) : boolean;
 begin
   return slot[s].busy
@@ -142,44 +147,47 @@ end;
 -- Start
 -- =============================================================================
 
-startstate "reset"
-begin
-  for s : slot_t do
-    undefine slot[s];
-    slot[s].busy := false;
-    for l : line_t do
-      clear_line(s, l);
+ruleset mode : trigger_t do
+  startstate "reset"
+  begin
+    trigger := mode;
+    for s : slot_t do
+      undefine slot[s];
+      slot[s].busy := false;
+      for l : line_t do
+        clear_line(s, l);
+      end;
     end;
-  end;
-  free_n := 0;
-  for t : tag_t do
-    undefine free_list[t];
-    tag[t].st := TS_BUSY;
-  end;
-  for t : tag_t do
-    join_free(t);
-  end;
-  reqs_left := READS;
-  contained := false;
-  flush_left := true;
-  link_left := true;
+    free_n := 0;
+    for t : tag_t do
+      undefine free_list[t];
+      tag[t].st := TS_BUSY;
+    end;
+    for t : tag_t do
+      join_free(t);
+    end;
+    reqs_left := READS;
+    contained := false;
+    flush_left := true;
+    contain_due := false;
 
-  rx_active := false;
-  undefine rx_req;
-  undefine rx_tag;
-  undefine rx_first;
-  undefine rx_count;
-  undefine rx_beat;
-  undefine rx_ok;
+    rx_active := false;
+    undefine rx_req;
+    undefine rx_tag;
+    undefine rx_first;
+    undefine rx_count;
+    undefine rx_beat;
+    undefine rx_ok;
 
-  r_valid := false;
-  undefine r_slot;
+    r_valid := false;
+    undefine r_slot;
 
-  for r : req_t do
-    undefine dev[r];
-    dev[r].open := false;
+    for r : req_t do
+      undefine dev[r];
+      dev[r].open := false;
+    end;
+    idle_phase := false;
   end;
-  idle_phase := false;
 end;
 
 -- =============================================================================
@@ -192,13 +200,12 @@ end;
 -- split  the completion carries one line of two
 -- expire timer of that tag fires
 -- fence  fence of that tag's pending release is met
--- quar   quarantine period of that tag ends
 -- flush  containment or link down
--- relink link back up after the flush
+-- relink link down and back up after the flush
 -- rready host R ready
 
 ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
-        expire : tsel_t; fence : tsel_t; quar : tsel_t;
+        expire : tsel_t; fence : tsel_t;
         flush : boolean; relink : boolean; rready : boolean do
   rule "cycle"
     -- host AR
@@ -212,26 +219,31 @@ ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
        | (rx_active & rx = 0)
        | (!rx_active & !contained & dev[rx = READS ? 0 : rx].open))
     & (!split | (!rx_active & rx != READS & dev[rx = READS ? 0 : rx].next = 0))
-    -- timer, fence, quarantine
+    -- timer and fence
     & (expire = TAGS | (tag[expire = TAGS ? 0 : expire].st = TS_BUSY
                         & tag[expire = TAGS ? 0 : expire].armed))
     & (fence = TAGS | (tag[fence = TAGS ? 0 : fence].st = TS_BUSY
                        & tag[fence = TAGS ? 0 : fence].pend
                        & !tag[fence = TAGS ? 0 : fence].met))
-    & (quar = TAGS | tag[quar = TAGS ? 0 : quar].st = TS_QUAR)
-    -- flush and relink
-    & (!flush | (flush_left & !contained))
-    & (!relink | (link_left & contained & !flush))
+    -- flush and relink, a link down can always end a dry pool
+    & (!flush | (!contained & (flush_left | contain_due | pool_dry())))
+    & (!contain_due | flush)
+    & (!relink | (contained & !flush))
     & (!rready | r_valid)
   ==>
   var
     released : array [tag_t] of boolean;
-    s      : slot_t;
-    t      : tag_t;
-    l      : line_t;
-    found  : boolean;
-    accept : boolean;
+    s        : slot_t;
+    t        : tag_t;
+    l        : line_t;
+    found    : boolean;
+    accept   : boolean;
+    expired  : boolean;
+    was_dry  : boolean;
+    stall    : boolean;
   begin
+    was_dry := pool_dry();
+    expired := false;
 
     -- tag and slot allocation
     if ar then
@@ -372,6 +384,8 @@ ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
         t := rx_tag;
         accept := rx_ok & !contained & tag[t].st = TS_BUSY & tag[t].next = rx_first;
         cover "completion dropped on a quarantined tag" tag[t].st = TS_QUAR;
+        cover "late completion dropped after two later reads"
+          tag[t].st = TS_QUAR & rx_req = 0 & reqs_left = 0;
         cover "completion accepted in its timer's last cycle" accept & expire = t;
         cover "completion accepted as its pending release leaves" accept & released[t];
         cover "completion overwrites an unmet release" accept & tag[t].pend;
@@ -412,6 +426,7 @@ ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
         fail_lines(s, false);
         undefine tag[t];
         tag[t].st := TS_QUAR;
+        expired := true;
       endif;
     endif;
 
@@ -419,13 +434,20 @@ ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
     if flush then
       cover "flush during an RX TLP" rx_active;
       cover "flush with a release pending" exists u : tag_t do tag[u].st = TS_BUSY & tag[u].pend end;
+      cover "link down ends a dry pool with reads waiting"
+        trigger = TRIG_OFF & was_dry & reqs_left > 0;
+
+      -- A due flush or the link down that ends a dry pool does not spend the
+      -- run's one fault, because the trigger or the dry pool forces it.
+      if !contain_due & !was_dry then
+        flush_left := false;
+      endif;
       contained := true;
-      flush_left := false;
       for u : tag_t do
         if tag[u].st = TS_BUSY then
           s := tag[u].slot;
           slot[s].ended := true;
-          leave_tag(u, true);
+          leave_tag(u);
         endif;
       end;
       for o : slot_t do
@@ -443,24 +465,8 @@ ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
       endif;
     endif;
 
-    -- quarantine end
-    if quar != TAGS then
-      if tag[quar].st = TS_QUAR then
-        if LATE_BOUND then
-          for r : req_t do
-            if dev[r].open & dev[r].tag = quar then
-              undefine dev[r];
-              dev[r].open := false;
-            endif;
-          end;
-        endif;
-        leave_tag(quar, HOLD_QUAR);
-      endif;
-    endif;
-
-    -- link back up, device reset, RX TLP in progress lost
+    -- link down and up, device reset, RX TLP in progress lost
     if relink then
-      link_left := false;
       contained := false;
       rx_active := false;
       undefine rx_req;
@@ -471,6 +477,7 @@ ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
       undefine rx_ok;
       for u : tag_t do
         if tag[u].st = TS_QUAR then
+          cover "timed-out value returns at link down" true;
           join_free(u);
         endif;
       end;
@@ -503,6 +510,13 @@ ruleset ar : boolean; tx : boolean; rx : rsel_t; split : boolean;
         endif;
       end;
     endif;
+
+    -- host stall on entry to a dry pool
+    stall := pool_dry() & !was_dry;
+    cover "host stall contains the port" stall & trigger = TRIG_FATAL_ONLY & !contained;
+    cover "host stall with the trigger off" stall & trigger = TRIG_OFF;
+    contain_due := !contained
+                 & ((trigger = TRIG_ANY_UNCOR & expired) | (trigger != TRIG_OFF & stall));
   end;
 end;
 
@@ -534,9 +548,28 @@ invariant "one busy tag per read"
     end
   end;
 
+-- The device may still be about to answer a request that ended. Its
+-- completion must then find no live value that another request took.
+invariant "a live tag value serves only its own request"
+  (forall r : req_t do
+     !(dev[r].open & tag[dev[r].tag].st = TS_BUSY)
+     | slot[tag[dev[r].tag].slot].req = r
+   end)
+  & (!(rx_active & tag[rx_tag].st = TS_BUSY)
+     | slot[tag[rx_tag].slot].req = rx_req);
+
+invariant "a written ring line holds its own read's data"
+  forall s : slot_t do
+    forall l : line_t do
+      !(slot[s].busy & slot[s].lines[l].filled)
+      | slot[s].lines[l].data = slot[s].req
+    end
+  end;
+
 function settled() : boolean;
 begin
-  return (forall s : slot_t do !slot[s].busy end)
+  return reqs_left = 0
+       & (forall s : slot_t do !slot[s].busy end)
        & (forall t : tag_t do tag[t].st != TS_BUSY end);
 end;
 
