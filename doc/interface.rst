@@ -369,7 +369,7 @@ all-ones with OKAY.
 An AXI ID may be outstanding to only one destination at a time: port 0, port
 1 or a local answer. An AR or AW whose ID is outstanding elsewhere waits until
 that destination has answered it. An AR waits otherwise only for a full read
-table, the owed-beat cap or a busy tag pool, and an AW only for a full P queue
+table or the owed-beat cap, and an AW only for a full P queue
 or write-order queue.
 
 A host request held at the head of the AR or AW channel because of one port,
@@ -378,7 +378,8 @@ period of that port raises a host stall error on that port, and so does a
 port whose tag values have all timed out (section 8.2). W time is summed
 over the whole burst and is not restarted by progress. Host stall is fatal,
 so the wait ends within about one timeout period unless the port's trigger is
-off. With the trigger off the block gives no such bound.
+off. With the trigger off the block gives no such bound, and requests to the
+other port can wait behind the held request.
 
 The outcomes where host requests meet are given in the following table.
 
@@ -581,8 +582,10 @@ request at any time until the link goes down, which discards its pending
 completions. Timed-out values leave the 32-value pool for that long, and the
 16 in flight are not reduced until more than 16 values have timed out. When
 every value of a port has timed out, no further non-posted request of the
-port can be sent, and the port raises one host stall error (section 9.1).
-Under the FATAL_ONLY trigger this contains the port, and the link down that
+port can be sent, and the port raises one host stall error (section 9.1) in
+the cycle after the last value times out, together with its completion
+timeout. The trigger at that time decides the containment. Under the
+FATAL_ONLY trigger this contains the port, and the link down that
 follows returns the values. Under the ANY_UNCOR trigger the first timeout has
 already contained the port. Under the OFF trigger the non-posted requests of
 the port wait until its link goes down.
