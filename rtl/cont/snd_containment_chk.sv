@@ -24,6 +24,7 @@ module snd_containment_chk
     input err_vec_t    [NUM_PORTS-1:0]                err_clear,
     input err_vec_t    [NUM_PORTS-1:0]                err_mask,
     input logic        [NUM_PORTS-1:0]                log_valid,
+    input err_code_e   [NUM_PORTS-1:0]                log_code,
     input logic        [NUM_PORTS-1:0]                log_clear,
     input logic        [NUM_PORTS-1:0][TLP_HDR_W-1:0] log_hdr,
     input logic                                       irq_err
@@ -211,6 +212,9 @@ module snd_containment_chk
         err_status[p] & ~err_clear[p]
     ));
 
+    a_log_code_has_header :
+    assert property (@(posedge clk) disable iff (!rst_n) log_valid[p] |-> ERR_HDR_MASK[log_code[p]]);
+
     a_log_held :
     assert property (
       @(posedge clk) disable iff (!rst_n)
@@ -246,6 +250,7 @@ bind snd_containment snd_containment_chk u_containment_chk (
     .err_clear      (csr.err_clear),
     .err_mask       (csr.err_mask),
     .log_valid      (csr.log_valid),
+    .log_code       (csr.log_code),
     .log_clear      (csr.log_clear),
     .log_hdr        (csr.log_hdr),
     .irq_err        (irq_err)
