@@ -48,7 +48,7 @@ following table.
 | Host MRd split at MRRS, completions reassembled in a 4 KB ring per port, R cut through per completion | tested at top level |
 | ECAM CfgRd and CfgWr, Type 0 and Type 1, CRS visibility and retry, enumeration through a switch to the endpoints below it | tested at top level |
 | Downstream ordering table with sticky stamps, RO for completions, credit gating with the modulo rule | tested at top level and in the scheduler unit testbench |
-| 32 tag values, 16 in flight, per-tag timers on a 1 us tick, quarantine of timed-out values | tested at top level and in the tracker unit testbench |
+| 32 tag values, 16 in flight, per-tag timers on a 1 us tick, timed-out values held until link down | tested at top level and in the tracker unit testbench |
 | Receive checks (format, length, 4 KB, MPS, byte enables, poison, overflow), posted buffer and credit return | tested at top level |
 | Device MemWr to memory, one AWID per port, W back to back, 32 writes outstanding | tested at top level |
 | MSI and INTx after every earlier BRESP of the port, IDO table, relaxed ordering | tested at top level |
