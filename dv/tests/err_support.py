@@ -1,6 +1,6 @@
 # =============================================================================
 # err_support.py
-# Faulty TLPs, error registers and pin presentation monitor
+# Faulty TLPs, error registers, pin monitor and timer expiry
 # =============================================================================
 
 import os
@@ -12,6 +12,8 @@ from cocotb.triggers import Event, RisingEdge
 from model import config as cfg
 from tb.common import now
 from tb.tlp import PcieId, Tlp, TlpType, make_mrd, make_mwr
+
+from .trk_support import TICK, PinWatch, fill, settle, until_cycle, wait_tasks
 
 # Fmt values
 FMT_3DW = 0b000
@@ -379,3 +381,181 @@ async def wait_for(env, condition, timeout, what):
 
 def device_id(env, port):
     return int(PcieId(env.endpoints[port].pcie_id.bus, 0, 0))
+
+
+# =============================================================================
+# Completion timer expiry
+# =============================================================================
+SWEEP_READS = 16
+SWEEP_ATTEMPTS = 3
+
+# Offsets inside a tick interval that are far enough from both ticks for the
+# interval of a timer start to be certain
+SAFE_FIRST = 4
+SAFE_LAST = TICK - 8
+
+
+def start_host_read(env, port, offset, size, arid):
+    fill(env, port, offset, size)
+    return env.host.start_read(env.host_address(port, 0, offset), size, arid=arid)
+
+
+def mrd_record(env, tx, port, offset):
+    records = tx.for_address(port, env.pcie_address(port, 0, offset))
+    return records[-1] if records else None
+
+
+class ExpiryClock:
+    """Tick phase of one port's completion timers, taken from the expiry cycle.
+
+    Sixteen reads started in one tick interval get one-beat completions, one a
+    cycle across the expiry. The last accepted beat is the expiry, which is a
+    tick, so every later expiry follows from its MRd's start cycle. The
+    timeout bit alone drives irq_err meanwhile, which gives timeout_delay.
+    """
+
+    def __init__(self, env, port, completer, book, tx, cto):
+        self.env = env
+        self.port = port
+        self.completer = completer
+        self.book = book
+        self.tx = tx
+        self.period = cto * TICK
+        self.phase = None
+        self.timed_out = []
+        self.first_mrd = None
+        self.first_delay = None
+        self.timeout_delay = None
+        self.pins = PinWatch(env)
+
+    def offset_in_tick(self, cycle):
+        return (cycle - self.phase) % TICK
+
+    def expiry(self, start_cycle):
+        """Expiry cycle of a timer whose MRd's first beat left TX at start_cycle."""
+        return start_cycle - self.offset_in_tick(start_cycle) + self.period + TICK
+
+    def safe(self, start_cycle):
+        return SAFE_FIRST <= self.offset_in_tick(start_cycle) <= SAFE_LAST
+
+    async def unmask_only(self, bit):
+        """Clears the port's status and log and lets only one error bit drive irq_err; returns the cycle."""
+        await self.env.write_reg(cfg.port_base(self.port) + cfg.ERR_MASK, ALL_ERRORS & ~(1 << bit))
+        await clear_errors(self.env, self.port)
+        await settle(self.env, 2)
+        self.env.checker.equal(int(self.env.dut.irq_err.value), 0, f"irq_err with only bit {bit} unmasked and cleared")
+        return now()
+
+    async def irq_delay(self, watch_from, item, what):
+        """Cycles from the last beat of an RX TLP to the first rise of irq_err after watch_from."""
+        if not await wait_for(self.env, lambda: item.eop_cycle is not None, 400, f"{what}: last beat"):
+            return None
+        await settle(self.env, 40)
+        rise = self.pins.irq_after(watch_from)
+        if not self.env.checker.expect(rise is not None, f"{what}: irq_err rise"):
+            return None
+        self.env.log.info("%s: irq_err %d cycles after the last beat", what, rise - item.eop_cycle)
+        return rise - item.eop_cycle
+
+    async def align(self, offset, phase=None):
+        phase = self.phase if phase is None else phase
+        while (now() - phase) % TICK != offset:
+            await settle(self.env, 1)
+
+    async def learn(self, base):
+        env = self.env
+        check = env.checker
+        port = self.port
+        completer = self.completer
+        link = env.links[port]
+
+        # Rough phase
+        offset = base + 0x40
+        task = start_host_read(env, port, offset, 8, arid=20)
+        if not await wait_for(env, lambda: len(completer.held) >= 1, 500, "calibration MRd"):
+            return False
+        self.first_mrd = completer.held.pop(0)
+        if not await wait_tasks(env, [task], self.period + TICK + 400, "calibration read"):
+            return False
+        first = self.book.find(env.host_address(port, 0, offset))
+        self.book.expect_failed(first, "calibration read")
+        first_record = mrd_record(env, self.tx, port, offset)
+        self.timed_out.append(first_record)
+        # SLVERR leaves a few cycles after the expiry tick
+        rough = (first.first_present - 3) % TICK
+
+        # Sweep across the expiry
+        shift = 0
+        for attempt in range(SWEEP_ATTEMPTS):
+            watch_from = await self.unmask_only(cfg.ERR_CPL_TIMEOUT)
+            await self.align(8, rough)
+            offsets = [base + 0x20000 * (attempt + 1) + 0x1000 * index + 0x40 for index in range(SWEEP_READS)]
+            tasks = [start_host_read(env, port, offset, 8, arid=index) for index, offset in enumerate(offsets)]
+            if not await wait_for(env, lambda: len(completer.held) >= SWEEP_READS, 600, "sweep MRds on TX"):
+                return False
+            mrds = {int(tlp.address): tlp for tlp in completer.held}
+            completer.held.clear()
+            records = [mrd_record(env, self.tx, port, offset) for offset in offsets]
+            if not check.expect(None not in records and len(mrds) == SWEEP_READS,
+                                f"sweep attempt {attempt}: {SWEEP_READS} MRds"):
+                return False
+            guess = records[0].sop_cycle - (records[0].sop_cycle - rough) % TICK + self.period + TICK + shift
+
+            # One completion a cycle around the guess
+            await until_cycle(env, guess - SWEEP_READS // 2 - 2)
+            items = []
+            for offset in offsets:
+                completions = completer.completions(mrds[env.pcie_address(port, 0, offset)])
+                check.equal(len(completions), 1, "one completion for an eight-byte read")
+                items.append(link.send(completions[0]))
+            if not await wait_tasks(env, tasks, 1000, f"sweep attempt {attempt}"):
+                return False
+            if not await wait_for(env, lambda: all(item.eop_cycle is not None for item in items), 200,
+                                  "sweep completions taken"):
+                return False
+            await settle(env, 20)
+
+            accepted = []
+            timed_out = []
+            for offset, record, item in zip(offsets, records, items):
+                read = self.book.find(env.host_address(port, 0, offset))
+                if read.resps == [OKAY]:
+                    self.book.expect_model(read, f"sweep attempt {attempt}: accepted")
+                    accepted.append(item.eop_cycle)
+                else:
+                    check.equal(read.resps, [SLVERR], f"sweep attempt {attempt}: {read} response")
+                    timed_out.append(item.eop_cycle)
+                    self.timed_out.append(record)
+            last_beats = [item.eop_cycle for item in items]
+            env.log.info("sweep attempt %d: last beats %d to %d, %d accepted, %d timed out", attempt,
+                         min(last_beats), max(last_beats), len(accepted), len(timed_out))
+            if not (accepted and timed_out):
+                shift += 16 if accepted else -16
+                continue
+
+            # Exact expiry
+            check.expect(max(accepted) < min(timed_out),
+                         f"sweep outcome not monotonic in the last-beat cycle: accepted {sorted(accepted)}, "
+                         f"timed out {sorted(timed_out)}")
+            if not check.equal(min(timed_out) - max(accepted), 1,
+                               "cycles between the last accepted and the first timed-out beat"):
+                return False
+            expiry = max(accepted)
+            self.phase = expiry % TICK
+            for record in records:
+                check.expect(self.safe(record.sop_cycle),
+                             f"sweep MRd at cycle {record.sop_cycle} is {self.offset_in_tick(record.sop_cycle)} "
+                             f"cycles after a tick")
+                check.equal(self.expiry(record.sop_cycle), expiry,
+                            f"expiry of the sweep MRd at cycle {record.sop_cycle}")
+            if self.safe(first_record.sop_cycle):
+                self.first_delay = int(first.first_present - self.expiry(first_record.sop_cycle))
+            rise = self.pins.irq_after(watch_from)
+            if not check.expect(rise is not None and rise > expiry, f"irq_err rise after the expiry {expiry}: {rise}"):
+                return False
+            self.timeout_delay = rise - expiry
+            env.log.info("port %d: expiry at cycle %d, ticks at %d modulo %d, SLVERR %s and irq_err %d cycles after it",
+                         port, expiry, self.phase, TICK, self.first_delay, self.timeout_delay)
+            return True
+        check.expect(False, f"no sweep of {SWEEP_ATTEMPTS} gave both outcomes")
+        return False

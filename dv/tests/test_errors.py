@@ -11,10 +11,11 @@ from tb.tlp import CplStatus, PcieId, Tlp, TlpType, make_mrd, make_mwr
 
 from .cont_support import HeldCompleter, HostTracker, fill_region, join, settle
 from .err_support import (
-    CPL_CA, CPL_UR, FMT_3DW, FMT_4DW_DATA, OKAY, SLVERR, TYPE_MEM, PinMonitor, clear_errors,
-    completion_carrier, completion_header, ctrl_value, expect_errors, memwr_item, nonposted_carrier,
-    posted_carrier, request_header, run_seed, send_raw, wait_for,
+    CPL_CA, CPL_UR, FMT_3DW, FMT_4DW_DATA, OKAY, SLVERR, STATE_NORMAL, TYPE_MEM, ExpiryClock, PinMonitor,
+    clear_errors, completion_carrier, completion_header, ctrl_value, expect_errors, memwr_item, mrd_record,
+    nonposted_carrier, port_state, posted_carrier, request_header, run_seed, send_raw, start_host_read, wait_for,
 )
+from .trk_support import TICK, Completer, ReadBook, TxBook, detach_scoreboard, start, until_cycle, wait_tasks
 
 SEEDS = {
     "malformed_requests": [1, 2],
@@ -25,6 +26,8 @@ SEEDS = {
     "device_requests_above_40_bits": [1],
     "receiver_overflow": [1],
     "first_error_log_held": [1],
+    "log_timeout_with_unexpected_cpl": [1, 2],
+    "log_host_stall_with_unexpected_cpl": [1],
 }
 
 WRITE_AREA = SYSTEM_MEMORY + 0x10000
@@ -450,3 +453,223 @@ async def first_error_log_held(dut):
     await settle(env, 4)
     env.checker.equal(int(dut.irq_err.value), 0, "irq_err after clearing")
     await env.finish()
+
+
+# =============================================================================
+# Headerless and logged errors in one cycle
+# =============================================================================
+CTO_US = 50
+PERIOD = CTO_US * TICK
+TAG_VALUES = 32
+R_SLACK = 8
+
+
+async def timer_env(dut, trigger):
+    env = Env(dut)
+    detach_scoreboard(env)
+    port = run_seed() % 2
+    env.links[port].line_rate = False
+    book = ReadBook(env)
+    tx = TxBook(env)
+    completer = Completer(env, port)
+    completer.hold = True
+    await start(env, ctrl_value(trigger), cto=CTO_US)
+    env.log.info("port %d", port)
+    return env, port, ExpiryClock(env, port, completer, book, tx, CTO_US)
+
+
+async def beats_taken(env, items, what):
+    return await wait_for(env, lambda: all(item.eop_cycle is not None for item in items), 400, what)
+
+
+def tags_not_in_flight(clock, in_flight=()):
+    """Tag values of the port that are neither in flight nor timed out."""
+    held_out = {int(record.tlp.tag) for record in clock.timed_out}
+    return sorted(set(range(TAG_VALUES)) - set(in_flight) - held_out)
+
+
+def stray_completion(env, completer, mrd, tag):
+    """A one-beat completion shaped like the answer to mrd, sent with another tag value."""
+    template = completer.completions(mrd)[0]
+    payload = bytes(env.rng.getrandbits(8) for _ in range(len(template.data)))
+    header = completion_header(len(payload) // 4, int(template.completer_id), 0, int(template.byte_count),
+                               int(mrd.requester_id), tag, int(template.lower_address))
+    return send_raw(completer.link, completion_carrier(), header, payload)
+
+
+@cocotb.test()
+async def log_timeout_with_unexpected_cpl(dut):
+    """A timeout and an unexpected completion in one cycle: the log holds the completion with its own code."""
+    env, port, clock = await timer_env(dut, cfg.TRIG_FATAL_ONLY)
+    check = env.checker
+    link = env.links[port]
+    completer = clock.completer
+    book = clock.book
+    if not await clock.learn(0):
+        check.final()
+        return
+    await settle(env, 40)
+
+    # Unexpected completion on its own
+    watch_from = await clock.unmask_only(cfg.ERR_UNEXP_CPL)
+    free = tags_not_in_flight(clock)
+    if not check.expect(free, "a tag value neither in flight nor timed out"):
+        check.final()
+        return
+    probe = stray_completion(env, completer, clock.timed_out[-1].tlp, env.rng.choice(free))
+    unexpected_delay = await clock.irq_delay(watch_from, probe, "unexpected completion alone")
+    if unexpected_delay is None:
+        check.final()
+        return
+
+    # Read A and two witness reads in one tick interval
+    watch_from = await clock.unmask_only(cfg.ERR_CPL_TIMEOUT)
+    await clock.align(8)
+    shapes = (("read A", 0x80040, 8), ("witness before", 0x81040, 32), ("witness after", 0x82040, 8))
+    tasks = [start_host_read(env, port, offset, size, arid=index + 1)
+             for index, (_, offset, size) in enumerate(shapes)]
+    if not await wait_for(env, lambda: len(completer.held) >= len(shapes), 500, "MRds of read A and the witnesses"):
+        check.final()
+        return
+    mrds = [completer.take(env.pcie_address(port, 0, offset)) for _, offset, _ in shapes]
+    records = [mrd_record(env, clock.tx, port, offset) for _, offset, _ in shapes]
+    expiry = clock.expiry(records[0].sop_cycle)
+    for (name, _, _), record in zip(shapes, records):
+        check.expect(clock.safe(record.sop_cycle),
+                     f"{name}: MRd {clock.offset_in_tick(record.sop_cycle)} cycles after a tick")
+        check.equal(clock.expiry(record.sop_cycle), expiry, f"{name}: expiry cycle")
+    env.log.info("read A: MRd at cycle %d, expiry at cycle %d", records[0].sop_cycle, expiry)
+    free = tags_not_in_flight(clock, [int(record.tlp.tag) for record in records])
+    if not check.expect(free, "a tag value neither in flight nor timed out"):
+        check.final()
+        return
+
+    # Last beats at expiry - 1, expiry and expiry + 1
+    await until_cycle(env, expiry - 30)
+    completions = completer.completions(mrds[1])
+    check.equal([len(cpl.data) for cpl in completions], [32], "one two-beat completion for the witness before")
+    before = link.send(completions[0])
+    before.hold_last = lambda cycle: cycle < expiry - 2
+    unexpected = stray_completion(env, completer, mrds[2], env.rng.choice(free))
+    after = link.send(completer.completions(mrds[2])[0])
+    await wait_tasks(env, tasks, 2 * TICK + 400, "read A and the witness reads")
+    await beats_taken(env, [before, unexpected, after], "completions around the expiry")
+    await settle(env, 40)
+
+    # Alignment
+    check.equal([before.eop_cycle, unexpected.sop_cycle, unexpected.eop_cycle, after.eop_cycle],
+                [expiry - 1, expiry, expiry, expiry + 1],
+                "witness last beat, unexpected completion first and last beat, witness last beat")
+    reads = [book.find(env.host_address(port, 0, offset)) for _, offset, _ in shapes]
+    book.expect_failed(reads[0], "read A, never answered")
+    book.expect_model(reads[1], "witness answered a cycle before the expiry")
+    book.expect_failed(reads[2], "witness answered a cycle after the expiry")
+    if reads[0].done:
+        check.expect(reads[0].first_present > expiry,
+                     f"SLVERR of read A at cycle {reads[0].first_present}, expiry at {expiry}")
+    timeout_rise = clock.pins.irq_after(watch_from)
+    check.equal(timeout_rise, expiry + clock.timeout_delay, "irq_err rise of the timeout bit")
+    check.equal(unexpected.eop_cycle + unexpected_delay, timeout_rise,
+                "ERR_STATUS unexpected completion bit against the timeout bit, cycle of the rise")
+
+    # Status and log
+    await expect_errors(env, port, [cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL], log_bit=cfg.ERR_UNEXP_CPL,
+                        header=unexpected.header, what="timeout and unexpected completion in one cycle")
+    check.equal(await port_state(env, port), STATE_NORMAL, "port state under the fatal-only trigger")
+    check.final()
+
+
+@cocotb.test()
+async def log_host_stall_with_unexpected_cpl(dut):
+    """The timeout of the last tag value raises a host stall; a completion in that cycle is logged with code 8."""
+    env, port, clock = await timer_env(dut, cfg.TRIG_OFF)
+    check = env.checker
+    link = env.links[port]
+    completer = clock.completer
+    book = clock.book
+    if not await clock.learn(0):
+        check.final()
+        return
+    await settle(env, 40)
+
+    # Late completion on its own
+    watch_from = await clock.unmask_only(cfg.ERR_UNEXP_CPL)
+    probe = link.send(completer.completions(clock.timed_out[-1].tlp)[0])
+    unexpected_delay = await clock.irq_delay(watch_from, probe, "late completion alone")
+    if unexpected_delay is None:
+        check.final()
+        return
+
+    # Every value but one timed out
+    index = 0
+    while len(clock.timed_out) < TAG_VALUES - 1:
+        count = min(16, TAG_VALUES - 1 - len(clock.timed_out))
+        offsets = [0x90040 + 0x1000 * (index + number) for number in range(count)]
+        index += count
+        tasks = [start_host_read(env, port, offset, 8, arid=number) for number, offset in enumerate(offsets)]
+        if not await wait_for(env, lambda: len(completer.held) >= count, 600, f"{count} MRds left to time out"):
+            check.final()
+            return
+        completer.held.clear()
+        if not await wait_tasks(env, tasks, PERIOD + 2 * TICK + 400, "reads left to time out"):
+            check.final()
+            return
+        for offset in offsets:
+            book.expect_failed(book.find(env.host_address(port, 0, offset)), "read left to time out")
+            clock.timed_out.append(mrd_record(env, clock.tx, port, offset))
+    await settle(env, 40)
+    status = await env.read_reg(cfg.port_base(port) + cfg.ERR_STATUS)
+    check.equal((status >> cfg.ERR_HOST_STALL) & 1, 0, f"host stall with {len(clock.timed_out)} values timed out")
+
+    # Last read, alone in its tick interval
+    watch_from = await clock.unmask_only(cfg.ERR_HOST_STALL)
+    await clock.align(8)
+    offset = 0xC0040
+    task = start_host_read(env, port, offset, 8, arid=1)
+    if not await wait_for(env, lambda: len(completer.held) >= 1, 500, "MRd of the last read"):
+        check.final()
+        return
+    last_mrd = completer.held.pop(0)
+    record = mrd_record(env, clock.tx, port, offset)
+    expiry = clock.expiry(record.sop_cycle)
+    check.expect(clock.safe(record.sop_cycle), f"last MRd {clock.offset_in_tick(record.sop_cycle)} cycles after a tick")
+    tags = [int(entry.tlp.tag) for entry in clock.timed_out + [record]]
+    check.equal(sorted(tags), list(range(TAG_VALUES)), "tag values of the reads that time out")
+    env.log.info("last read: MRd at cycle %d, expiry at cycle %d", record.sop_cycle, expiry)
+
+    # A posted write ends a cycle before the expiry, so that the late completion
+    # of the first timed-out read ends exactly at it and the last read's own
+    # completion a cycle later.
+    await until_cycle(env, expiry - 30)
+    address = WRITE_AREA + 0xA000
+    data = bytes(env.rng.getrandbits(8) for _ in range(32))
+    leader = link.send(make_mwr(address, data, env.device_id(port)))
+    leader.hold_last = lambda cycle: cycle < expiry - 2
+    unexpected = link.send(completer.completions(clock.first_mrd)[0])
+    late = link.send(completer.completions(last_mrd)[0])
+    await wait_tasks(env, [task], 2 * TICK + 400, "last read")
+    await beats_taken(env, [leader, unexpected, late], "TLPs around the last expiry")
+    await wait_for(env, lambda: env.memory.memory.read(address, len(data)) == data, 1000, "posted write in memory")
+    await settle(env, 40)
+
+    # Alignment
+    check.equal([leader.eop_cycle, unexpected.sop_cycle, unexpected.eop_cycle, late.eop_cycle],
+                [expiry - 1, expiry, expiry, expiry + 1],
+                "posted write last beat, unexpected completion first and last beat, late completion last beat")
+    read = book.find(env.host_address(port, 0, offset))
+    book.expect_failed(read, "last read, answered a cycle after its expiry")
+    if read.done:
+        check.expect(1 <= read.first_present - expiry <= R_SLACK,
+                     f"SLVERR of the last read {read.first_present - expiry} cycles after its expiry at {expiry}, "
+                     f"window [1, {R_SLACK}]")
+    stall_rise = clock.pins.irq_after(watch_from)
+    check.equal(stall_rise, expiry + clock.timeout_delay, "irq_err rise of the host stall bit against the timeout")
+    check.equal(unexpected.eop_cycle + unexpected_delay, stall_rise,
+                "ERR_STATUS unexpected completion bit against the host stall bit, cycle of the rise")
+
+    # Status and log
+    await expect_errors(env, port, [cfg.ERR_HOST_STALL, cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL],
+                        log_bit=cfg.ERR_UNEXP_CPL, header=unexpected.header,
+                        what="host stall, timeout and unexpected completion in one cycle")
+    check.equal(await port_state(env, port), STATE_NORMAL, "port state under the off trigger")
+    check.final()
