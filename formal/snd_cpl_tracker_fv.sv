@@ -209,6 +209,19 @@ module snd_cpl_tracker_fv
     end
   end
 
+  // Own record of the timed-out values, kept until the link goes down
+  tag_vec_t timed_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timed_out <= '0;
+    end else if (!link_up) begin
+      timed_out <= u_tracker.timeout;
+    end else begin
+      timed_out <= timed_out | u_tracker.timeout;
+    end
+  end
+
   // Free list contents in slot order, every value off the list exactly once
   logic [TAG_BITS-1:0] list_offset [TAGS];
   logic             list_live   [TAGS];
@@ -227,6 +240,7 @@ module snd_cpl_tracker_fv
       if (alloc_fire) begin
         assert (!owned[tag.alloc_tag]);
         assert (!u_tracker.quarantine[tag.alloc_tag] && !u_tracker.flush_wait[tag.alloc_tag]);
+        assert (!timed_out[tag.alloc_tag[TAG_BITS-1:0]]);
       end
       if (u_tracker.sel_valid) begin
         assert (owned[u_tracker.sel_tag]);
@@ -237,6 +251,7 @@ module snd_cpl_tracker_fv
       assert (ones(u_tracker.inflight) == FREE_W'(u_tracker.inflight_count));
 
       // Strengthening for induction
+      assert (timed_out == u_tracker.quarantine);
       assert ((u_tracker.pend & ~u_tracker.inflight) == '0);
       assert ((u_tracker.live & ~u_tracker.inflight) == '0);
       assert ((u_tracker.timer_on & ~u_tracker.live) == '0);
@@ -313,11 +328,13 @@ module snd_cpl_tracker_fv
   // ===========================================================================
   // Reach of the reduced pool
   // ===========================================================================
-  // Values that came back through quarantine or a flush, and the pool cycle
+  // Values that came back through quarantine at a link down or through a
+  // flush, and the pool cycle
   tag_vec_t from_quarantine;
   tag_vec_t from_flush;
   logic     was_full;
   logic     drained_after_full;
+  logic     was_dry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -325,8 +342,9 @@ module snd_cpl_tracker_fv
       from_flush         <= '0;
       was_full           <= 1'b0;
       drained_after_full <= 1'b0;
+      was_dry            <= 1'b0;
     end else begin
-      from_quarantine <= from_quarantine | u_tracker.quarantine;
+      from_quarantine <= from_quarantine | (link_up ? '0 : u_tracker.quarantine);
       from_flush      <= from_flush | u_tracker.flush_wait;
       if (alloc_fire) begin
         from_quarantine[tag.alloc_tag[TAG_BITS-1:0]] <= 1'b0;
@@ -337,6 +355,9 @@ module snd_cpl_tracker_fv
       end
       if (was_full && (u_tracker.free_count == FREE_W'(TAGS))) begin
         drained_after_full <= 1'b1;
+      end
+      if (u_tracker.quarantine == '1) begin
+        was_dry <= 1'b1;
       end
     end
   end
@@ -349,6 +370,8 @@ module snd_cpl_tracker_fv
       cover (alloc_fire && from_flush[tag.alloc_tag[TAG_BITS-1:0]]);
       cover (drained_after_full);
       cover (drained_after_full && (u_tracker.free_count == '0));
+      cover ((u_tracker.quarantine == '1) && err.err[ERR_HOST_STALL]);
+      cover (alloc_fire && was_dry);
     end
   end
 

@@ -12,9 +12,9 @@ from tb.env import DOORBELL, SYSTEM_MEMORY, Env
 from tb.tlp import is_cpl, is_mrd, is_mwr, make_mrd, make_mwr
 
 from .trk_support import (
-    OKAY, TICK, Completer, MemoryBresp, PinWatch, ReadBook, TxBook, bits, ctrl_value, detach_scoreboard,
-    device_write, expect_errors, fill, port_state, read_errors, read_stream, settle, start, until_cycle, wait_for,
-    wait_tasks,
+    OKAY, TAG_VALUES, TICK, Completer, HeldBatch, MemoryBresp, PinWatch, ReadBook, TxBook, bits, clear_errors,
+    ctrl_value, detach_scoreboard, device_write, expect_dropped, expect_errors, fill, paced_reads, port_state,
+    read_errors, read_stream, relink, send_mixed, settle, start, until_cycle, wait_for, wait_tasks,
 )
 
 SEEDS = {
@@ -55,11 +55,17 @@ def tx_record(env, tx, port, offset):
 
 
 # =============================================================================
-# MC-1: a held completion while its tag value leaves the quarantine
+# MC-1: a completion held across its request's expiry
 # =============================================================================
 @cocotb.test()
 async def quarantine_hold_mid_tlp(dut):
-    """Read A's completion holds its last beat for 120 us while A's tag value is quarantined and reused."""
+    """Read A's completion holds its last beat for 120 us past A's expiry while A's value stays out of use.
+
+    The held TLP is dropped at its last beat. Reads C behind it time out, so 17
+    values are out of use and only 15 of the 16 reads D, shaped like A, are in
+    flight until the held beat ends. No read takes a timed-out value, and every
+    read D returns its own data.
+    """
     env, book, tx = bench(dut)
     port = seed_port(env)
     link = env.links[port]
@@ -100,12 +106,14 @@ async def quarantine_hold_mid_tlp(dut):
     c_from = now()
     await wait_tasks(env, c_tasks, PERIOD + 2 * TICK + 600, "reads C")
     c_tags = tx.tags(port, after=c_from)
-    check.expect(value not in c_tags, f"tag {value} of read A used by reads C inside its quarantine")
+    check.equal(len(c_tags), 16, "MRds of reads C")
+    check.expect(value not in c_tags, f"tag {value} of read A used by reads C")
     for read in book.reads[1:17]:
         book.expect_failed(read, "read C behind the held completion")
     completer.held.clear()
+    timed_out = set(c_tags) | {value}
 
-    # Reads D shaped like A
+    # Reads D shaped like A, with 17 values timed out
     completer.hold = False
     d_tasks = []
     d_from = now()
@@ -113,28 +121,41 @@ async def quarantine_hold_mid_tlp(dut):
         offset = 0x40000 + 0x1000 * index + (a_offset & 0x7F)
         fill(env, port, offset, 24, base=0x80)
         d_tasks.append(start_read(env, port, offset, 24, arid=32 + index))
-    await wait_for(env, lambda: len(tx.tags(port, after=d_from)) >= 16, 1000, "MRds of reads D")
-    reused = [record for record in tx.requests[port] if record.sop_cycle >= d_from and int(record.tlp.tag) == value]
-    if check.expect(reused, f"tag {value} not reused by reads D ({tx.tags(port, after=d_from)})"):
-        check.expect(reused[0].sop_cycle < release,
-                     f"tag {value} reused at {reused[0].sop_cycle}, after the held beat at {release}")
+    await wait_for(env, lambda: len(tx.tags(port, after=d_from)) >= 15, 1000, "MRds of reads D")
+    await until_cycle(env, release - 50)
+    check.equal(len(tx.tags(port, after=d_from)), 15, "MRds of reads D in flight while the held beat waits")
     await wait_tasks(env, d_tasks, release - now() + PERIOD, "reads D")
     check.expect(held.eop_cycle is not None and held.eop_cycle >= release,
                  f"held last beat taken at {held.eop_cycle}, release at {release}")
+    d_records = [record for record in tx.requests[port] if record.sop_cycle >= d_from]
+    check.equal(len(d_records), 16, "MRds of reads D in all")
+    if len(d_records) == 16 and held.eop_cycle is not None:
+        check.expect(d_records[-1].sop_cycle > held.eop_cycle,
+                     f"sixteenth MRd of reads D at {d_records[-1].sop_cycle}, before the held TLP ended at "
+                     f"{held.eop_cycle}")
+    d_tags = {int(record.tlp.tag) for record in d_records}
+    check.equal(sorted(d_tags & timed_out), [], "timed-out values used by reads D")
     for read in book.reads[17:]:
         book.expect_model(read, "read D")
-    await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), "after the held completion")
+    await expect_dropped(env, port, held, "held completion of read A", others=bits(cfg.ERR_CPL_TIMEOUT))
     check.final()
 
 
 # =============================================================================
-# MC-2, bounded case: late split completions inside the quarantine
+# MC-2: late split completions of a timed-out read
 # =============================================================================
 @cocotb.test()
 async def late_cpl_in_quarantine(dut):
-    """Read B times out, both its split completions arrive inside the quarantine, and its value is reused later."""
+    """Read B times out and its two split completions arrive three periods late among reads of B's shape.
+
+    B's first completion comes among the newer reads' first completions, and
+    its second, which agrees with what each newer read then expects, among
+    their second ones. Both are dropped as unexpected, every newer read
+    returns its own data, and B's value is used again only after a link down.
+    """
     env, book, tx = bench(dut)
     port = seed_port(env)
+    link = env.links[port]
     completer = Completer(env, port, rcb=64, mps=64)
     completer.hold = True
     await start(env, ctrl_value(trigger=cfg.TRIG_OFF), cto=CTO_US)
@@ -150,34 +171,57 @@ async def late_cpl_in_quarantine(dut):
     value = int(record.tlp.tag)
     await wait_tasks(env, [task], PERIOD + 2 * TICK + 200, "read B")
     book.expect_failed(book.find(env.host_address(port, 0, b_offset)), "read B")
+    b_completions = completer.completions(late)
+    check.equal([(cpl.byte_count, cpl.lower_address) for cpl in b_completions], [(128, 0x40), (64, 0x00)],
+                "byte count and lower address of read B's completions")
 
-    # Tags cycling in the quarantine
-    await read_stream(env, port, 40, size=128, base=0x80000, low=0x40, what="reads inside the quarantine")
-    check.expect(value not in tx.tags(port, after=record.sop_cycle + 1),
-                 f"tag {value} of read B used again inside its quarantine")
+    # Reads of B's shape past the former two-period quarantine
+    base = await paced_reads(env, port, record.sop_cycle + 3 * PERIOD, base=0x80000, batch=3, size=128,
+                             what="reads before the late completions")
 
-    # Late split completions
-    await until_cycle(env, record.sop_cycle + PERIOD + TICK + PERIOD // 2)
-    completions = completer.completions(late)
-    check.equal(len(completions), 2, "read B's late completions")
-    items = [env.links[port].send(cpl) for cpl in completions]
-    await wait_for(env, lambda: items[-1].eop_cycle is not None, 500, "late completions taken")
-    await settle(env, 40)
-    await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), "late completions")
-
-    # Reuse after the quarantine
-    await until_cycle(env, record.sop_cycle + 2 * PERIOD + 2 * TICK)
-    reuse_from = now()
-    await read_stream(env, port, 96, size=128, in_flight=6, base=0xC0000, low=0x40,
-                      stop=lambda: value in tx.tags(port, after=reuse_from), what="reads until B's value is reused")
-    await settle(env, 200)
-    reused = tx.with_tag(port, value, after=record.sop_cycle)
-    if check.expect(reused, f"tag {value} never reused after its quarantine"):
-        check.expect(reused[0].sop_cycle >= record.sop_cycle + 2 * PERIOD,
-                     f"tag {value} reused {reused[0].sop_cycle - record.sop_cycle} cycles after read B's MRd")
+    # Late split completions among held reads of B's shape. They go with the
+    # batch that holds B's value if one does, which the rule forbids, ahead of
+    # that read's completions, or else with the last batch.
+    batches = 0
+    while True:
+        batch = HeldBatch(env, completer, port, 3, base, size=128)
+        base = batch.next_base
+        tags = await batch.issue(tx)
+        batches += 1
+        if value in tags or batches == 12:
+            break
+        await batch.answer(what=f"batch {batches}")
+    parts = [completer.completions(mrd) for mrd in batch.mrds]
+    check.equal([len(cpls) for cpls in parts], [2, 2, 2], "completions of each newer read")
+    if len(b_completions) == 2 and all(len(cpls) == 2 for cpls in parts):
+        for step, what in enumerate(("first", "second")):
+            await clear_errors(env, port)
+            items = await send_mixed(env, link, [[cpls[step]] for cpls in parts], [b_completions[step]],
+                                     f"B's {what} completion", before_tag=value)
+            lateness = items[0].eop_cycle - record.sop_cycle
+            env.log.info("B's %s completion ended %.2f periods after its MRd", what, lateness / PERIOD)
+            await settle(env, 40)
+            await expect_dropped(env, port, items[0], f"B's {what} completion, {lateness} cycles after its MRd")
+    await wait_tasks(env, batch.tasks, 2000, "reads with B's late completions")
+    used = tx.tags_between(port, record.sop_cycle + 1, now())
+    check.expect(value not in used, f"tag {value} of read B used again before the link went down")
+    missing = sorted(TAG_VALUES - {value} - set(used))
+    check.expect(not missing, f"values {missing} never used in {len(used)} MRds")
     for read in book.reads[1:]:
         book.expect_model(read, "reads after read B")
-    await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), "at the end")
+
+    # Value used again after a link down
+    await clear_errors(env, port)
+    await relink(env, port, down=40, what="link down after the late completions")
+    relinked = now()
+    await read_stream(env, port, 64, size=128, in_flight=3, base=base, low=0x40,
+                      stop=lambda: value in tx.tags(port, after=relinked), what="reads until B's value is reused")
+    await settle(env, 200)
+    check.expect(value in tx.tags(port, after=relinked), f"tag {value} not used again after the link returned")
+    for read in book.reads:
+        if read.ar_cycle >= relinked:
+            book.expect_model(read, "reads after the link returned")
+    await expect_errors(env, port, bits(cfg.ERR_LINK_DOWN), "at the end")
     check.final()
 
 

@@ -11,10 +11,12 @@ from tb.common import now
 from tb.env import ECAM_HOST, SYSTEM_MEMORY, Env
 from tb.tlp import CplStatus, PcieId, TlpType, is_cfg, make_mrd, make_mwr
 
+from .err_support import run_seed
 from .trk_support import (
-    OKAY, SLVERR, TICK, Completer, PinWatch, ReadBook, TxBook, bits, clear_errors, config_completion, ctrl_value,
-    detach_scoreboard, device_write, expect_errors, fill, port_state, read_errors, read_stream, settle, start,
-    until_cycle, wait_for, wait_tasks,
+    ALL_ERRORS, OKAY, SLVERR, STATE_CONTAINED, STATE_NORMAL, TAG_VALUES, TICK, Completer, HeldBatch, PinWatch,
+    ReadBook, TxBook, bits, clear_errors, config_completion, ctrl_value, detach_scoreboard, device_write,
+    expect_dropped, expect_errors, fill, paced_reads, port_state, read_errors, read_stream, relink, settle, start,
+    until_cycle, wait_for, wait_state, wait_tasks,
 )
 
 SEEDS = {
@@ -27,6 +29,8 @@ SEEDS = {
     "crs_visibility_and_retries": [1],
     "read_latency_other_port_streaming": [1, 2],
     "timeout_tag_reuse_late_completion": [1],
+    "very_late_completion_reads": [1, 2],
+    "tag_pool_dry": [1, 2],
     "sixteen_reads_each_mrrs": [1, 2],
     "device_read_waits_past_stamp_wrap": [1, 2],
     "config_completer_ids": [1],
@@ -623,9 +627,13 @@ async def read_latency_other_port_streaming(dut):
 # =============================================================================
 # DR-06: late completion of a timed-out read
 # =============================================================================
+def reads_after(book, cycle):
+    return [read for read in book.reads if read.ar_cycle >= cycle]
+
+
 @cocotb.test()
 async def timeout_tag_reuse_late_completion(dut):
-    """Fatal-only trigger: read A times out, its late completion is dropped, and its reused tag serves B."""
+    """Fatal-only trigger: read A's tag value stays unused until link down, and A's very late completion is dropped."""
     env = Env(dut)
     detach_scoreboard(env)
     port = seed_port(env)
@@ -638,47 +646,342 @@ async def timeout_tag_reuse_late_completion(dut):
     check = env.checker
 
     # Read A times out
+    a_offset = 0x1040
     completer.hold = True
-    fill(env, port, 0x1040, 32)
-    task = env.host.start_read(env.host_address(port, 0, 0x1040), 32, arid=1)
+    fill(env, port, a_offset, 16)
+    task = env.host.start_read(env.host_address(port, 0, a_offset), 16, arid=1)
     await wait_for(env, lambda: len(completer.held) >= 1, 500, "MRd of read A")
     late = completer.held.pop(0)
     completer.hold = False
-    record = tx.for_address(port, env.pcie_address(port, 0, 0x1040))[-1]
+    record = tx.for_address(port, env.pcie_address(port, 0, a_offset))[-1]
     value = int(record.tlp.tag)
     await wait_tasks(env, [task], period + TICK + 400, "read A")
-    read_a = book.find(env.host_address(port, 0, 0x1040))
+    read_a = book.find(env.host_address(port, 0, a_offset))
     book.expect_failed(read_a, "read A")
-    check.equal(await port_state(env, port), 1, "port state after a timeout with trigger fatal-only")
+    check.equal(await port_state(env, port), STATE_NORMAL, "port state after a timeout with trigger fatal-only")
 
-    # Tags cycling in the quarantine
-    await read_stream(env, port, 40, size=32, base=0x80000, low=0x40, what="reads in the quarantine")
-    check.expect(value not in tx.tags(port, after=record.sop_cycle + 1),
-                 f"tag {value} of the timed-out read used again inside its quarantine")
+    # Reads past the end of the former two-period quarantine
+    base = await paced_reads(env, port, record.sop_cycle + 2 * period + period // 2, base=0x80000,
+                             what="reads before the late completion")
 
-    # A completion later than the quarantine would be taken as B's data, which
-    # the specification names as the limit, so it arrives inside the quarantine.
-    await until_cycle(env, record.sop_cycle + period + TICK + period * 6 // 10)
-    items = completer.answer(late)
-    await wait_for(env, lambda: items[-1].eop_cycle is not None, 500, "late completion taken")
-    await settle(env, 40)
-    await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), "late completion")
+    # A's completion among held reads of A's shape. It goes with the batch
+    # that holds A's tag value if one does, which the rule forbids, ahead of
+    # that read's completion, or else with the second batch.
+    late_item = None
+    for number in range(2):
+        batch = HeldBatch(env, completer, port, 16, base)
+        base = batch.next_base
+        tags = await batch.issue(tx)
+        check.equal(len(tags), 16, f"batch {number}: MRds in flight with one value timed out")
+        carries = value in tags or number == 1
+        extra = completer.completions(late) if carries else []
+        items = await batch.answer(extra=extra, before_tag=value, what=f"batch {number}")
+        if carries:
+            late_item = items[0]
+            break
+    if check.expect(late_item is not None and late_item.eop_cycle is not None, "A's late completion taken"):
+        lateness = late_item.eop_cycle - record.sop_cycle
+        env.log.info("A's completion ended %d cycles (%.2f periods) after its MRd", lateness, lateness / period)
+        check.expect(lateness > 2 * period + 2 * TICK,
+                     f"A's completion {lateness} cycles after its MRd, not later than two timeout periods")
+        await settle(env, 40)
+        await expect_dropped(env, port, late_item, "A's late completion", others=bits(cfg.ERR_CPL_TIMEOUT))
 
-    # Reuse by read B
-    await until_cycle(env, record.sop_cycle + 2 * period + 2 * TICK)
-    reuse_from = now()
-    await read_stream(env, port, 96, size=32, in_flight=8, base=0xA0000, low=0x40,
-                      stop=lambda: value in tx.tags(port, after=reuse_from), what="reads until the tag is reused")
-    reused = tx.with_tag(port, value, after=record.sop_cycle)
-    if check.expect(reused, f"tag {value} never reused after its quarantine"):
-        check.expect(reused[0].sop_cycle >= record.sop_cycle + 2 * period,
-                     f"tag {value} reused {reused[0].sop_cycle - record.sop_cycle} cycles after read A's MRd, "
-                     f"less than two timeout periods")
-    await settle(env, 100)
+    # Reads to four timeout periods after A's MRd
+    base = await paced_reads(env, port, record.sop_cycle + 4 * period + 2 * TICK, base=base,
+                             what="reads after the late completion")
+    used = tx.tags_between(port, record.sop_cycle + 1, now())
+    check.expect(value not in used, f"tag {value} of read A used again before the link went down")
+    missing = sorted(TAG_VALUES - {value} - set(used))
+    check.expect(not missing, f"values {missing} never used in {len(used)} MRds, so the quarantine was not exercised")
+    env.log.info("%d MRds over %d cycles after read A's MRd, none on tag %d", len(used), now() - record.sop_cycle,
+                 value)
     for read in book.reads[1:]:
-        book.expect_model(read, "reads after read A")
-    check.equal(await port_state(env, port), 1, "port state at the end")
-    await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), "at the end")
+        book.expect_model(read, "reads while A's value is out of use")
+    check.equal(await port_state(env, port), STATE_NORMAL, "port state before the link down")
+    await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), "before the link down")
+
+    # Link down and release return the value
+    await clear_errors(env, port)
+    await relink(env, port, down=40, release=True, what="link down after the reads")
+    await expect_errors(env, port, bits(cfg.ERR_LINK_DOWN), "after the link down")
+    relinked = now()
+    await read_stream(env, port, 64, size=16, in_flight=8, base=base, low=0x40,
+                      stop=lambda: value in tx.tags(port, after=relinked), what="reads until the value returns")
+    check.expect(value in tx.tags(port, after=relinked), f"tag {value} not used again after the link returned")
+    await settle(env, 100)
+    for read in reads_after(book, relinked):
+        book.expect_model(read, "reads after the link returned")
+    await expect_errors(env, port, bits(cfg.ERR_LINK_DOWN), "at the end")
+    check.final()
+
+
+# =============================================================================
+# Completions of timed-out reads three to six periods late
+# =============================================================================
+def run_setup():
+    """Port and trigger from the run seed: seed 1 is port 1 with FATAL_ONLY, seed 2 port 0 with OFF."""
+    seed = run_seed()
+    return seed % 2, cfg.TRIG_FATAL_ONLY if seed == 1 else cfg.TRIG_OFF
+
+
+def disable_rises(pins, port, after):
+    return [cycle for cycle, level in pins.link_disable[port] if level == 1 and cycle > after]
+
+
+@cocotb.test()
+async def very_late_completion_reads(dut):
+    """Four reads time out and their completions arrive 3 to 6 periods late among newer reads of the same shape."""
+    env = Env(dut)
+    detach_scoreboard(env)
+    port, trigger = run_setup()
+    env.log.info("port %d, trigger %d", port, trigger)
+    book = ReadBook(env)
+    tx = TxBook(env)
+    pins = PinWatch(env)
+    completer = Completer(env, port)
+    cto = 50
+    period = cto * TICK
+    await start(env, ctrl_value(trigger=trigger), cto=cto)
+    check = env.checker
+    started = now()
+
+    # Four reads time out
+    completer.hold = True
+    offsets = [0x1000 * (index + 1) + 0x40 for index in range(4)]
+    tasks = []
+    for index, offset in enumerate(offsets):
+        fill(env, port, offset, 16)
+        tasks.append(env.host.start_read(env.host_address(port, 0, offset), 16, arid=index))
+        await settle(env, 37)
+    await wait_for(env, lambda: len(completer.held) >= 4, 1000, "MRds of the four reads")
+    old = []
+    for offset in offsets:
+        address = env.pcie_address(port, 0, offset)
+        record = tx.for_address(port, address)[-1]
+        mrd = next(tlp for tlp in completer.held if int(tlp.address) == address)
+        old.append((record, mrd))
+    completer.held.clear()
+    completer.hold = False
+    values = [int(record.tlp.tag) for record, _ in old]
+    await wait_tasks(env, tasks, period + 2 * TICK + 400, "the four reads")
+    for offset in offsets:
+        book.expect_failed(book.find(env.host_address(port, 0, offset)), "timed-out read")
+
+    # Late completions among held reads of the same shape
+    base = 0x80000
+    for index, (record, mrd) in enumerate(old):
+        due = record.sop_cycle + (3 + index) * period + period // 4 + env.rng.randrange(period // 4)
+        base = await paced_reads(env, port, due, base, what=f"reads before late completion {index}")
+        await clear_errors(env, port)
+        late_item = None
+        for number in range(2):
+            batch = HeldBatch(env, completer, port, 16, base)
+            base = batch.next_base
+            tags = await batch.issue(tx)
+            check.equal(len(tags), 16, f"late completion {index}, batch {number}: MRds in flight")
+            carries = values[index] in tags or number == 1
+            items = await batch.answer(extra=completer.completions(mrd) if carries else [], before_tag=values[index],
+                                       what=f"late completion {index}, batch {number}")
+            if carries:
+                late_item = items[0] if items else None
+                break
+        if not check.expect(late_item is not None and late_item.eop_cycle is not None,
+                            f"late completion {index} taken"):
+            continue
+        lateness = late_item.eop_cycle - record.sop_cycle
+        env.log.info("completion of timed-out read %d on tag %d ended %.2f periods after its MRd", index,
+                     values[index], lateness / period)
+        check.expect(lateness >= (3 + index) * period,
+                     f"late completion {index} only {lateness} cycles after its MRd")
+        await settle(env, 40)
+        await expect_dropped(env, port, late_item, f"completion of read {index}, {lateness / period:.1f} periods late")
+        check.equal(await port_state(env, port), STATE_NORMAL, f"port state after late completion {index}")
+
+    # Values and data
+    first = max(record.sop_cycle for record, _ in old) + 1
+    used = tx.tags_between(port, first, now())
+    check.expect(not set(values) & set(used),
+                 f"timed-out values {sorted(set(values) & set(used))} used again before the link went down")
+    missing = sorted(TAG_VALUES - set(values) - set(used))
+    check.expect(not missing, f"values {missing} never used in {len(used)} newer MRds")
+    env.log.info("%d newer MRds over %d cycles, timed-out values %s unused", len(used), now() - first, values)
+    newer = [read for read in book.reads if read.ar_cycle > first]
+    check.expect(len(newer) >= 128, f"only {len(newer)} newer reads")
+    for read in newer:
+        book.expect_model(read, "newer read")
+    check.equal(await port_state(env, port), STATE_NORMAL, "port state at the end")
+    check.equal(disable_rises(pins, port, started), [], "link_disable rises after the port came up")
+    await expect_errors(env, port, bits(cfg.ERR_UNEXP_CPL), "at the end")
+    await expect_errors(env, 1 - port, 0, "other port at the end")
+    check.final()
+
+
+# =============================================================================
+# Every tag value of a port timed out
+# =============================================================================
+STALL_SLACK = 8
+
+
+@cocotb.test()
+async def tag_pool_dry(dut):
+    """Thirty-two unanswered reads time out in two rounds: one host stall, then containment or a wait for link down."""
+    env = Env(dut)
+    detach_scoreboard(env)
+    port, trigger = run_setup()
+    env.log.info("port %d, trigger %d", port, trigger)
+    other = 1 - port
+    fatal = trigger == cfg.TRIG_FATAL_ONLY
+    book = ReadBook(env)
+    tx = TxBook(env)
+    pins = PinWatch(env)
+    completer = Completer(env, port)
+    completer.hold = True
+    Completer(env, other, random_split=True)
+    cto = 50
+    period = cto * TICK
+    await start(env, ctrl_value(trigger=trigger), cto=cto)
+    check = env.checker
+    base = cfg.port_base(port)
+
+    # irq_err shows the port's host stall bit only
+    await env.write_reg(base + cfg.ERR_MASK, ALL_ERRORS & ~bits(cfg.ERR_HOST_STALL))
+    await env.write_reg(cfg.port_base(other) + cfg.ERR_MASK, ALL_ERRORS)
+
+    # Other port streams reads throughout
+    fill(env, other, 0x40000, 0x4000)
+    streaming = {"run": True}
+    other_tasks = []
+
+    async def stream():
+        index = 0
+        while streaming["run"]:
+            if sum(1 for task in other_tasks if not task.done()) < 2:
+                offset = 0x40000 + 0x100 * (index % 64) + 8 * env.rng.randrange(8)
+                other_tasks.append(env.host.start_read(env.host_address(other, 0, offset), 64,
+                                                       arid=48 + index % 8))
+                index += 1
+            await settle(env, env.rng.randint(20, 80))
+
+    streamer = cocotb.start_soon(stream())
+
+    def other_answered(first, last):
+        return [read for read in book.reads if read.port == other and read.done and first <= read.last_present <= last]
+
+    # Two rounds of sixteen unanswered reads
+    rounds = []
+    for number in range(2):
+        issued = now()
+        tasks = []
+        addresses = []
+        for index in range(16):
+            offset = 0x10000 * (number + 1) + 0x1000 * index + 0x40
+            fill(env, port, offset, 8)
+            addresses.append(env.host_address(port, 0, offset))
+            tasks.append(env.host.start_read(addresses[-1], 8, arid=16 * number + index))
+        await wait_for(env, lambda: len(completer.held) >= 16, 2000, f"round {number}: sixteen MRds")
+        await settle(env, 200)
+        records = [record for record in tx.requests[port] if record.sop_cycle >= issued]
+        check.equal(len(records), 16, f"round {number}: MRds in flight")
+        if records:
+            env.log.info("round %d: MRds from cycle %d to %d on tags %s", number, records[0].sop_cycle,
+                         records[-1].sop_cycle, sorted(int(record.tlp.tag) for record in records))
+        completer.held.clear()
+        await wait_tasks(env, tasks, period + 2 * TICK + 600, f"round {number}: timed-out reads")
+        for address in addresses:
+            book.expect_failed(book.find(address), f"round {number}")
+        rounds.append((issued, records))
+        if number == 0:
+            await settle(env, 20)
+            await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT), "after sixteen timeouts")
+            check.equal(pins.irq_after(issued), None, "host stall raised with sixteen values timed out")
+            check.equal(await port_state(env, port), STATE_NORMAL, "port state after sixteen timeouts")
+    first_tags = {int(record.tlp.tag) for record in rounds[0][1]}
+    second_tags = {int(record.tlp.tag) for record in rounds[1][1]}
+    check.equal(sorted(first_tags & second_tags), [], "values of round one used again in round two")
+    check.equal(first_tags | second_tags, set(TAG_VALUES), "values of both rounds")
+
+    # One host stall when the last value times out
+    second_issued, second_records = rounds[1]
+    last_start = max(record.sop_cycle for record in second_records)
+    await wait_for(env, lambda: pins.irq_after(second_issued) is not None, 2 * TICK, "host stall on irq_err")
+    stall = pins.irq_after(second_issued)
+    if stall is not None:
+        env.log.info("host stall on irq_err %d cycles after the last MRd", stall - last_start)
+        check.expect(last_start + period < stall <= last_start + period + TICK + STALL_SLACK,
+                     f"host stall on irq_err {stall - last_start} cycles after the last MRd, window "
+                     f"({period}, {period + TICK}] plus {STALL_SLACK}")
+    await expect_errors(env, port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_HOST_STALL), "with every value timed out")
+    await env.write_reg(base + cfg.ERR_STATUS, bits(cfg.ERR_HOST_STALL))
+    await settle(env, 10)
+    check.equal(int(dut.irq_err.value), 0, "irq_err after the host stall bit is cleared")
+
+    late_address = env.host_address(port, 0, 0x30040)
+    fill(env, port, 0x30040, 8)
+    if fatal:
+        # Containment, a read answered locally, release
+        await wait_state(env, port, STATE_CONTAINED, 400, "host stall contains the port")
+        rises = disable_rises(pins, port, second_issued)
+        check.expect(rises and stall is not None and stall - 2 <= rises[0] <= stall + 50,
+                     f"link_disable rises {rises} with the host stall at {stall}")
+        contained = now()
+        sent = len(tx.requests[port])
+        task = env.host.start_read(late_address, 8, arid=40)
+        await wait_tasks(env, [task], 400, "read to the contained port")
+        book.expect_failed(book.find(late_address), "read to the contained port")
+        await settle(env, 1000)
+        check.equal(len(tx.requests[port]), sent, "MRds sent while contained")
+        answered = other_answered(contained, now())
+        check.expect(len(answered) >= 4, f"other port answered {len(answered)} reads while the port was contained")
+        await relink(env, port, down=0, release=True, what="release after the host stall")
+    else:
+        # A read that waits until the link goes down
+        check.equal(await port_state(env, port), STATE_NORMAL, "port state with every value timed out")
+        sent = len(tx.requests[port])
+        waiting_from = now()
+        task = env.host.start_read(late_address, 8, arid=40)
+        await settle(env, 2 * period)
+        check.expect(not task.done(), "read to a port with every value timed out answered while the link is up")
+        check.equal(len(tx.requests[port]), sent, "MRds sent with every value timed out")
+        check.equal(await port_state(env, port), STATE_NORMAL, "port state while the read waits")
+        check.equal(int(getattr(dut, f"pcie{port}_link_disable").value), 0, "link_disable while the read waits")
+        env.log.info("other port answered %d reads while the read waited",
+                     len(other_answered(waiting_from, now())))
+        down_at = now()
+        await relink(env, port, down=40, what="link down with a read waiting")
+        if check.expect(task.done(), "waiting read answered at the link down"):
+            result = task.result()
+            check.equal(int(result.resp), SLVERR, "waiting read answered with the contained response")
+            read = book.find(late_address)
+            if check.expect(read is not None and read.done, "waiting read on R"):
+                check.expect(read.first_present > down_at,
+                             f"waiting read answered at {read.first_present}, before the link down at {down_at}")
+    check.equal(await port_state(env, port), STATE_NORMAL, "port state after the link returned")
+
+    # Every value usable again
+    completer.hold = False
+    completer.held.clear()
+    relinked = now()
+    await read_stream(env, port, 96, size=16, in_flight=16, base=0x80000, low=0x40, arid_base=32,
+                      stop=lambda: set(tx.tags(port, after=relinked)) >= TAG_VALUES, what="reads after the relink")
+    seen = set(tx.tags(port, after=relinked))
+    check.equal(sorted(TAG_VALUES - seen), [], "values not used again after the link returned")
+    await settle(env, 100)
+    for read in book.reads:
+        if read.port == port and read.ar_cycle >= relinked:
+            book.expect_model(read, "read after the link returned")
+
+    streaming["run"] = False
+    await streamer
+    await wait_tasks(env, other_tasks, 2000, "other port's reads")
+    other_reads = [read for read in book.reads if read.port == other]
+    check.expect(len(other_reads) >= 50, f"only {len(other_reads)} reads on the other port")
+    for read in other_reads:
+        book.expect_model(read, "other port's read")
+    check.equal([rise for rise in pins.irq_rise if rise >= second_issued], [stall], "irq_err rises (host stall only)")
+    expected = bits(cfg.ERR_CPL_TIMEOUT) if fatal else bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_LINK_DOWN)
+    await expect_errors(env, port, expected, "at the end")
+    await expect_errors(env, other, 0, "other port at the end")
     check.final()
 
 

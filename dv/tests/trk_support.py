@@ -215,11 +215,11 @@ class TxBook:
     def tags(self, port, after=0):
         return [int(record.tlp.tag) for record in self.requests[port] if record.sop_cycle >= after]
 
-    def with_tag(self, port, tag, after=0):
-        return [record for record in self.requests[port] if int(record.tlp.tag) == tag and record.sop_cycle > after]
-
     def for_address(self, port, address):
         return [record for record in self.requests[port] if int(record.tlp.address) == address]
+
+    def tags_between(self, port, first, last):
+        return [int(record.tlp.tag) for record in self.requests[port] if first <= record.sop_cycle <= last]
 
 
 # =============================================================================
@@ -479,3 +479,137 @@ async def read_stream(env, port, count, size=32, in_flight=4, base=0x80000, low=
         tasks.append(env.host.start_read(address, size, arid=arid_base + index % 8))
     await wait_tasks(env, tasks, timeout, what)
     return addresses
+
+
+# =============================================================================
+# Timed-out tag values
+# =============================================================================
+TAG_VALUES = frozenset(range(32))
+STATE_NORMAL, STATE_CONTAINED = 1, 2
+
+
+async def logged_error(env, port):
+    """Log valid bit, logged error bit and the four logged header DWs."""
+    base = cfg.port_base(port)
+    log_ctrl = await env.read_reg(base + cfg.LOG_CTRL)
+    header = [await env.read_reg(base + cfg.LOG_HDR0 + 4 * index) for index in range(4)]
+    return log_ctrl & 1, (log_ctrl >> 4) & 0xF, header
+
+
+def header_words(item):
+    """The four DWs the error log holds for an RX item, DW3 zero for a 3DW header."""
+    words = [int.from_bytes(item.header[4 * index:4 * index + 4], "big") for index in range(len(item.header) // 4)]
+    return (words + [0, 0, 0, 0])[:4]
+
+
+async def expect_dropped(env, port, item, what, others=0):
+    """ERR_STATUS holds the unexpected completion bit (and others), and the log holds item's header."""
+    check = env.checker
+    await expect_errors(env, port, bits(cfg.ERR_UNEXP_CPL) | others, what)
+    valid, code, header = await logged_error(env, port)
+    check.equal((valid, code), (1, cfg.ERR_UNEXP_CPL), f"{what}: log valid and logged error bit")
+    check.equal([f"{word:08x}" for word in header], [f"{word:08x}" for word in header_words(item)],
+                f"{what}: logged header")
+
+
+async def wait_state(env, port, state, timeout, what):
+    start_cycle = now()
+    while await port_state(env, port) != state:
+        if now() - start_cycle > timeout:
+            env.checker.expect(False, f"{what}: port {port} not in state {state} after {timeout} cycles")
+            return False
+        await settle(env, 4)
+    return True
+
+
+async def relink(env, port, down=40, release=False, timeout=8000, what="relink"):
+    """Takes the link of a port down, releases the port if it is contained, and waits for NORMAL.
+
+    With down at 0 the link is expected to go down on its own, because
+    link_disable is already high.
+    """
+    link = env.links[port]
+    epoch = link.epoch
+    if down:
+        link.forced_down = down
+    if release:
+        await wait_state(env, port, STATE_CONTAINED, timeout, f"{what}: containment before the release")
+        await env.write_reg(cfg.port_base(port) + cfg.LINK_CTRL, 1)
+    if await wait_for(env, lambda: link.epoch > epoch, timeout, f"{what}: dl_up rising again"):
+        await env.wait_normal(ports=(port,), timeout=timeout)
+
+
+async def paced_reads(env, port, until, base, batch=8, gap=600, size=16, low=0x40, arid_base=32, what="reads"):
+    """Batches of reads of one shape, answered by the completer, until a cycle; returns the next free offset."""
+    while now() < until:
+        await read_stream(env, port, batch, size=size, in_flight=batch, base=base, low=low, arid_base=arid_base,
+                          what=what)
+        base += 0x200 * batch
+        await settle(env, int(min(gap, max(until - now(), 0))))
+    return base
+
+
+class HeldBatch:
+    """Reads of one shape whose MRds the completer holds until the test answers them."""
+
+    def __init__(self, env, completer, port, count, base, size=16, low=0x40, arid_base=32):
+        self.env = env
+        self.completer = completer
+        self.port = port
+        self.count = count
+        self.offsets = [base + 0x200 * index + low for index in range(count)]
+        self.size = size
+        self.arid_base = arid_base
+        self.tasks = []
+        self.mrds = []
+        self.issued = None
+
+    @property
+    def next_base(self):
+        return self.offsets[-1] - self.offsets[-1] % 0x200 + 0x200
+
+    async def issue(self, tx):
+        env = self.env
+        self.completer.hold = True
+        self.completer.held.clear()
+        self.issued = now()
+        for index, offset in enumerate(self.offsets):
+            fill(env, self.port, offset, self.size)
+            self.tasks.append(env.host.start_read(env.host_address(self.port, 0, offset), self.size,
+                                                  arid=self.arid_base + index % 16))
+        await wait_for(env, lambda: len(self.completer.held) >= self.count, 2000, f"{self.count} MRds held")
+        self.mrds = list(self.completer.held)
+        self.completer.held.clear()
+        self.completer.hold = False
+        return tx.tags_between(self.port, self.issued, now())
+
+    def completions(self):
+        return [self.completer.completions(mrd) for mrd in self.mrds]
+
+    async def answer(self, extra=(), before_tag=None, timeout=3000, what="held reads"):
+        """Sends the batch's completions in random order with the extra ones among them; returns the extra items."""
+        items = await send_mixed(self.env, self.completer.link, self.completions(), extra, what, before_tag)
+        await wait_tasks(self.env, self.tasks, timeout, what)
+        return items
+
+
+async def send_mixed(env, link, groups, extra, what, before_tag=None):
+    """Interleaves groups of completions, each kept in its own order, with the extra ones among them, and returns
+    the extra RX items once RX has taken every one.
+
+    The extra ones go just ahead of the first completion on before_tag if
+    there is one, so that a request holding that tag would take them.
+    """
+    pending = [list(group) for group in groups if group]
+    ordered = []
+    while pending:
+        group = env.rng.choice(pending)
+        ordered.append(group.pop(0))
+        if not group:
+            pending.remove(group)
+    on_tag = [index for index, cpl in enumerate(ordered) if before_tag is not None and int(cpl.tag) == before_tag]
+    position = on_tag[0] if on_tag else env.rng.randrange(1, len(ordered) + 1) if ordered else 0
+    ordered[position:position] = list(extra)
+    items = [link.send(cpl) for cpl in ordered]
+    await wait_for(env, lambda: all(item.eop_cycle is not None for item in items), 1000, f"{what}: RX taken")
+    return [item for item in items if any(item.tlp is cpl for cpl in extra)]

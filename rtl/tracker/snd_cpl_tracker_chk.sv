@@ -11,6 +11,7 @@ module snd_cpl_tracker_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic link_up,
     input logic flush,
     input logic rxc_busy,
 
@@ -95,6 +96,29 @@ module snd_cpl_tracker_chk
     end
   end
 
+  // ===========================================================================
+  // Dry pool
+  // ===========================================================================
+  // State one cycle back
+  logic            pool_dry;
+  logic            pool_dry_q;
+  logic            link_up_q;
+  logic [TAGS-1:0] quarantine_q;
+
+  assign pool_dry = (quarantine == '1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_dry_q   <= 1'b0;
+      link_up_q    <= 1'b0;
+      quarantine_q <= '0;
+    end else begin
+      pool_dry_q   <= pool_dry;
+      link_up_q    <= link_up;
+      quarantine_q <= quarantine;
+    end
+  end
+
 `ifdef FORMAL
 
   // ===========================================================================
@@ -143,6 +167,10 @@ module snd_cpl_tracker_chk
       end
       assert ((err & ~TRK_ERRS) == '0);
       assert (!err_hdr_valid || err[ERR_UNEXP_CPL] || err[ERR_MALFORMED]);
+      assert (!link_up_q || ((quarantine_q & ~quarantine) == '0));
+      assert (err[ERR_HOST_STALL] == (pool_dry && !pool_dry_q));
+      assert (!err[ERR_HOST_STALL] || err[ERR_CPL_TIMEOUT]);
+      assert (!pool_dry || !alloc_ready);
     end
   end
 
@@ -273,6 +301,22 @@ module snd_cpl_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     err_hdr_valid |-> err[ERR_UNEXP_CPL] || err[ERR_MALFORMED]);
 
+  // ===========================================================================
+  // Quarantine and host stall
+  // ===========================================================================
+  a_quarantine_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) link_up_q |-> (quarantine_q & ~quarantine) == '0);
+
+  a_dry_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_dry |-> !alloc_ready);
+
+  // First cycle with every value quarantined
+  a_host_stall_on_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) err[ERR_HOST_STALL] == (pool_dry && !pool_dry_q));
+
+  a_host_stall_with_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) err[ERR_HOST_STALL] |-> err[ERR_CPL_TIMEOUT]);
+
 `endif
 
 endmodule
@@ -283,6 +327,7 @@ bind snd_cpl_tracker snd_cpl_tracker_chk #(
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .link_up       (ctl.link_up),
     .flush         (ctl.flush),
     .rxc_busy      (rxc.busy),
     .alloc_valid   (tag.alloc_valid),

@@ -57,6 +57,12 @@ module snd_cpl_tracker_cov
   c_quarantine :
   cover property (@(posedge clk) disable iff (!rst_n) quarantine != '0);
 
+  c_pool_dry :
+  cover property (@(posedge clk) disable iff (!rst_n) quarantine == '1);
+
+  c_pool_dry_returned :
+  cover property (@(posedge clk) disable iff (!rst_n) quarantine == '1 ##1 quarantine == '0);
+
   c_flush_wait :
   cover property (@(posedge clk) disable iff (!rst_n) flush_wait != '0);
 

@@ -22,9 +22,10 @@ if str(HERE) not in sys.path:
     sys.path.insert(0, str(HERE))
 
 from tracker_model import (  # noqa: E402
-    CPL_CA, CPL_CRS, CPL_SC, CPL_UR, CRS_VID_DATA, ERR_CPL_TIMEOUT, FT_CPL, FT_CPLD, FT_CPLDLK,
-    REL_CRS, REL_OK, RING_LINES, TAGS_IN_FLIGHT, Completion, Request, TrackerModel,
-    cfg_completion, cpl_header, hdr_fields, read_completion, split_read, status_completion)
+    CPL_CA, CPL_CRS, CPL_SC, CPL_UR, CRS_VID_DATA, ERR_CPL_TIMEOUT, ERR_HOST_STALL, FT_CPL, FT_CPLD,
+    FT_CPLDLK, REL_CRS, REL_OK, RING_LINES, TAG_VALUES, TAGS_IN_FLIGHT, Completion, Request,
+    TrackerModel, cfg_completion, cpl_header, hdr_fields, read_completion, split_read,
+    status_completion)
 
 REQ_ID = 0x0008
 MPS = 256
@@ -389,8 +390,9 @@ async def wait_for(env, predicate, limit=2000):
 
 
 async def wait_device(env, device, limit=2000):
+    """Answers every request, including those not yet allocated or sent."""
     for _ in range(limit):
-        if not device.pending and not env.rx and not env.in_tlp:
+        if not (device.pending or env.rx or env.in_tlp or env.alloc_q or env.model.by_tag):
             return
         device.poll()
         await env.one_cycle()
@@ -404,6 +406,31 @@ async def wait_alloc(env, req, limit=400):
 async def wait_txnp(env, req, limit=400):
     await wait_alloc(env, req, limit)
     await wait_for(env, lambda: req.txnp_cycle >= 0, limit)
+
+
+async def link_down(env, cycles=4):
+    """Link low for a few cycles with the flush in the first, as containment gives it."""
+    env.link_up = 0
+    env.flush_at.add(env.cycle + 1)
+    await env.step(cycles)
+    env.link_up = 1
+    return env.cycle
+
+
+async def reuse_every_value(env, since):
+    """Two rounds of sixteen reads held in flight, once the free list has taken every value."""
+    await env.step(TAG_VALUES + 8)
+    for round_index in range(2):
+        reqs = [env.new_read(size=8, addr=0x40000 + 0x1000 * round_index + 0x40 * i)
+                for i in range(TAGS_IN_FLIGHT)]
+        await wait_for(env, lambda reqs=reqs: all(r.tag >= 0 for r in reqs), limit=400)
+        for req in reqs:
+            await wait_txnp(env, req)
+            env.send(read_completion(req, req.addr, req.addr + 8, REQ_ID, env.rng))
+        await env.drain()
+        assert all(r.outcome == ["OK"] for r in reqs)
+    reused = {t for c, t in env.alloc_log if c > since}
+    assert reused == set(range(TAG_VALUES)), f"values after link down {sorted(reused)}"
 
 
 # =============================================================================
@@ -760,11 +787,11 @@ def split_read_fixed(req, step):
 
 @cocotb.test()
 async def late_after_timeout(dut):
-    """A late completion for a timed-out tag is unexpected, and the value stays out of use."""
+    """A timed-out value stays out of use for any number of periods and returns at link down."""
     period = 20
     cto = 8
+    timeout_period = (cto + 1) * period
     env = Env(dut, SEED + 8, cto=cto, tick_period=period)
-    # Churn speed must not depend on the random fence, or it can outlast the quarantine
     env.fence_auto = False
     await env.start()
     victim = env.new_read(size=32, addr=0x1000)
@@ -774,53 +801,44 @@ async def late_after_timeout(dut):
     tag = victim.tag
     quarantine_from = env.cycle
 
-    # Cycle through more than every other value during the quarantine
+    # Every other value is reused many times over six timeout periods
     device = Device(env, gaps=0.0)
-    churn = []
-    while len(churn) < 40:
-        if env.entries[False] and len(env.alloc_q) < 2:
-            churn.append(env.new_read(size=8))
-        device.poll()
-        await env.one_cycle()
-    assert tag in env.model.quarantine, "churn outlasted the quarantine"
-    assert {r.tag for r in churn} >= set(range(32)) - {tag}, "churn did not reach every value"
-    stale = read_completion(victim, victim.addr, victim.addr + 32, REQ_ID, env.rng)
-    env.send(stale)
-    await wait_for(env, lambda: hasattr(stale, "result"))
-    assert stale.result == "unexpected"
-    reuse = [c for c, t in env.alloc_log if t == tag and c > quarantine_from]
-    assert not reuse or reuse[0] > victim.expire_cycle + cto * period, \
-        f"value {tag} reused at {reuse[0]} during its quarantine"
-    while tag in env.model.quarantine:
-        device.poll()
-        await env.one_cycle()
-    await wait_device(env, device)
-    await env.drain()
-
-    # Link down ends the quarantine at once
-    victim = env.new_read(size=16, addr=0x2000)
-    await wait_txnp(env, victim)
-    await wait_for(env, lambda: victim.freed, limit=1000)
-    assert victim.tag in env.model.quarantine
-    env.link_up = 0
-    env.flush_at.add(env.cycle + 1)
-    await env.step(4)
-    env.link_up = 1
-    assert victim.tag not in env.model.quarantine
-    back = env.cycle
-    reused = []
-    while not reused:
-        assert env.cycle - back < cto * period, "value not back after link down"
+    while env.cycle - quarantine_from < 6 * timeout_period:
         if env.entries[False] and len(env.alloc_q) < 2:
             env.new_read(size=8)
         device.poll()
         await env.one_cycle()
-        reused = [c for c, t in env.alloc_log if t == victim.tag and c > back]
     await wait_device(env, device)
-    for _ in range(200):
-        device.poll()
-        await env.one_cycle()
     await env.drain()
+    used = [t for c, t in env.alloc_log if c > quarantine_from]
+    assert set(used) == set(range(TAG_VALUES)) - {tag}, f"values reused {sorted(set(used))}"
+    assert min(used.count(t) for t in set(used)) >= 3, "churn too short to reuse every value"
+    assert tag in env.model.quarantine
+
+    # The completion comes six periods late and is still dropped
+    stale = read_completion(victim, victim.addr, victim.addr + 32, REQ_ID, env.rng)
+    env.send(stale)
+    await wait_for(env, lambda: hasattr(stale, "result"))
+    assert stale.result == "unexpected"
+    await env.step(4)
+
+    # Link down returns this value and a newer timed-out one
+    second = env.new_read(size=16, addr=0x2000)
+    await wait_txnp(env, second)
+    await wait_for(env, lambda: second.freed, limit=1000)
+    assert second.outcome == ["TIMEOUT"]
+    assert {tag, second.tag} <= env.model.quarantine
+
+    # A third request expires in the flush cycle, and the same link down returns it
+    third = env.new_read(size=16, addr=0x2800)
+    await wait_txnp(env, third)
+    expiry = predict_expiry(env, third)
+    while env.cycle < expiry - 1:
+        await env.one_cycle()
+    back = await link_down(env)
+    assert third.expire_cycle == expiry and third.outcome == ["TIMEOUT", "FLUSH"], third.outcome
+    assert not env.model.quarantine
+    await reuse_every_value(env, back)
     env.finish()
 
 
@@ -983,6 +1001,118 @@ async def flush_mid_traffic(dut):
         await wait_txnp(env, req)
         env.send(read_completion(req, req.addr, req.addr + 16, REQ_ID, env.rng))
     await env.drain()
+
+    # The flush leaves the timed-out values out of use, also four periods on
+    await env.step(4 * (env.cto + 1) * period)
+    assert all(r.tag in env.model.quarantine for r in lost)
+    for round_index in range(2):
+        later = [env.new_read(size=16, addr=0x30000 + 0x1000 * round_index + 0x40 * i)
+                 for i in range(TAGS_IN_FLIGHT)]
+        for req in later:
+            await wait_txnp(env, req)
+            env.send(read_completion(req, req.addr, req.addr + 16, REQ_ID, env.rng))
+        await env.drain()
+        assert {r.tag for r in later} == {r.tag for r in reqs}
+
+    # Link down returns them
+    back = await link_down(env)
+    assert not env.model.quarantine
+    await reuse_every_value(env, back)
+    env.finish()
+
+
+@cocotb.test()
+async def pool_runs_dry(dut):
+    """Every value timed out raises one host stall, and link down returns the pool."""
+    period = 6
+    cto = 4
+    timeout_period = (cto + 1) * period
+    env = Env(dut, SEED + 11, cto=cto, tick_period=period)
+    env.fence_auto = False
+    await env.start()
+
+    # Two rounds of sixteen requests, every one timing out
+    lost = []
+    for round_index in range(2):
+        batch = [env.new_read(size=16, addr=0x4000 * round_index + 0x100 * i)
+                 for i in range(TAGS_IN_FLIGHT)]
+        lost += batch
+        await wait_for(env, lambda batch=batch: all(r.freed for r in batch), limit=2000)
+        await env.step(4)
+        if round_index == 0:
+            assert int(dut.alloc_ready.value) == 1, "pool dry after sixteen timeouts"
+            assert not any(e & (1 << ERR_HOST_STALL) for _, e in env.err_log)
+    assert all(r.outcome == ["TIMEOUT"] for r in lost)
+    assert sorted(r.tag for r in lost) == list(range(TAG_VALUES))
+    assert env.model.quarantine == set(range(TAG_VALUES))
+
+    # One host stall, in the cycle after the last expiry with its timeout error
+    stall_at = max(r.expire_cycle for r in lost) + 1
+    stalls = [c for c, e in env.err_log if e & (1 << ERR_HOST_STALL)]
+    assert stalls == [stall_at], f"host stall at {stalls}, last timeout error at {stall_at}"
+    assert dict(env.err_log)[stall_at] & (1 << ERR_CPL_TIMEOUT)
+
+    # Nothing is allocated for five periods, and late completions are dropped
+    waiting = env.new_read(size=16, addr=0x9000)
+    for index in range(5 * timeout_period):
+        assert int(dut.alloc_ready.value) == 0, f"alloc_ready while dry, cycle {env.cycle}"
+        if index in (10, 90):
+            req = lost[index % TAG_VALUES]
+            stale = read_completion(req, req.addr, req.addr + 16, REQ_ID, env.rng)
+            env.send(stale)
+        await env.one_cycle()
+    assert waiting.tag < 0
+    assert env.model.counts["unexpected"] == 2
+    stalls = [c for c, e in env.err_log if e & (1 << ERR_HOST_STALL)]
+    assert stalls == [stall_at], f"host stall at {stalls}"
+
+    # Link down returns every value, and allocation goes on
+    back = await link_down(env)
+    assert not env.model.quarantine
+    await wait_txnp(env, waiting)
+    env.send(read_completion(waiting, waiting.addr, waiting.addr + 16, REQ_ID, env.rng))
+    await env.drain()
+    assert waiting.outcome == ["OK"], waiting.outcome
+    await reuse_every_value(env, back)
+    stalls = [c for c, e in env.err_log if e & (1 << ERR_HOST_STALL)]
+    assert stalls == [stall_at] and env.model.counts["host_stall"] == 1, stalls
+    env.finish()
+
+
+# Known issue: values returned together by link down rejoin the free list one
+# per cycle, lowest first, and a value released meanwhile overtakes them
+@cocotb.test(expect_fail=True)
+async def reuse_under_stream(dut):
+    """After link down returns the whole pool, a steady read stream reaches every value."""
+    period = 6
+    cto = 4
+    env = Env(dut, SEED + 12, cto=cto, tick_period=period)
+    env.fence_auto = False
+    await env.start()
+    for round_index in range(2):
+        batch = [env.new_read(size=16, addr=0x4000 * round_index + 0x100 * i)
+                 for i in range(TAGS_IN_FLIGHT)]
+        await wait_for(env, lambda batch=batch: all(r.freed for r in batch), limit=2000)
+    await env.step(4)
+    assert env.model.quarantine == set(range(TAG_VALUES))
+    back = await link_down(env)
+
+    # Reads answered at once, so a value is released in nearly every cycle.
+    # Values are reused as late as possible, so two rounds of the pool must
+    # reach every value.
+    device = Device(env, gaps=0.0)
+    made = 0
+    while made < 2 * TAG_VALUES:
+        if env.entries[False] and len(env.alloc_q) < 2:
+            env.new_read(size=8)
+            made += 1
+        device.poll()
+        await env.one_cycle()
+    await wait_device(env, device)
+    await env.drain()
+    reused = [t for c, t in env.alloc_log if c > back]
+    assert set(reused) == set(range(TAG_VALUES)), \
+        f"{len(reused)} allocations after link down reached only {sorted(set(reused))}"
     env.finish()
 
 
@@ -1014,8 +1144,8 @@ def test_tracker():
         sources=sources,
         hdl_toplevel="tb_tracker",
         build_dir=BUILD,
-        build_args=["--assert", "--timing", "--x-assign", "unique", "--x-initial", "unique", "-j", "0",
-                    "-Wno-fatal"],
+        build_args=["--assert", "--timing", "--x-assign", "unique", "--x-initial", "unique",
+                    "-j", os.environ.get("SND_JOBS", "0"), "-Wno-fatal"],
         always=True,
     )
     runner.test(

@@ -12,6 +12,7 @@ REL_OK, REL_UR, REL_CA, REL_CRS, REL_POISON, REL_TIMEOUT = range(6)
 REL_NAMES = ["OK", "UR", "CA", "CRS", "POISON", "TIMEOUT"]
 
 ERR_MALFORMED = 0
+ERR_HOST_STALL = 5
 ERR_CPL_TIMEOUT = 7
 ERR_UNEXP_CPL = 8
 
@@ -190,7 +191,7 @@ class TrackerModel:
         self.failures = []
         self.by_tag = {}
         self.by_entry = {}
-        self.quarantine = {}
+        self.quarantine = set()
         self.flush_wait = set()
         self.flush_wait_armed = False
         self.expected_err = {}
@@ -201,7 +202,7 @@ class TrackerModel:
         self.free_order = list(range(TAG_VALUES))
         self.strict_order = True
         self.counts = {"accepted": 0, "unexpected": 0, "malformed": 0, "timeout": 0,
-                       "released": 0, "bad": 0}
+                       "released": 0, "bad": 0, "host_stall": 0}
 
     def fail(self, message):
         self.log.error(message)
@@ -319,9 +320,16 @@ class TrackerModel:
             self.expected_hdr[cycle] = hdr
 
     # -------------------------------------------------------------------------
-    # End of cycle: expiry, flush, ticks, quarantine
+    # End of cycle: quarantine, expiry, flush, ticks
     # -------------------------------------------------------------------------
     def end_cycle(self, cycle, tick, flush, link_up, rxc_busy):
+        # Link down returns every timed-out value, and an expiry in the same
+        # cycle still enters the quarantine
+        was_dry = len(self.quarantine) == TAG_VALUES
+        if not link_up:
+            for tag in sorted(self.quarantine):
+                self.quarantine_end(tag)
+
         for req in list(self.by_tag.values()):
             if req.live and req.expire_cycle == cycle:
                 req.live = False
@@ -331,9 +339,14 @@ class TrackerModel:
                                                       REL_TIMEOUT, True, cycle, fenced=False))
                 req.done_lines = req.span
                 req.outcome.append("TIMEOUT")
-                self.quarantine[req.tag] = self.cto + 1
+                self.quarantine.add(req.tag)
                 self.expect_err(cycle + 1, ERR_CPL_TIMEOUT)
                 self.counts["timeout"] += 1
+
+        # Host stall with the completion timeout of the last value
+        if len(self.quarantine) == TAG_VALUES and not was_dry:
+            self.expect_err(cycle + 1, ERR_HOST_STALL)
+            self.counts["host_stall"] += 1
 
         if flush:
             for tag, req in list(self.by_tag.items()):
@@ -355,14 +368,6 @@ class TrackerModel:
             self.flush_wait.clear()
             self.flush_wait_armed = False
 
-        for tag in list(self.quarantine):
-            if not link_up:
-                self.quarantine_end(tag)
-            elif tick:
-                self.quarantine[tag] -= 1
-                if self.quarantine[tag] == 0:
-                    self.quarantine_end(tag)
-
         if tick:
             for req in self.by_tag.values():
                 if req.live and req.ticks_left > 0:
@@ -371,7 +376,7 @@ class TrackerModel:
                         req.expire_cycle = cycle + 1
 
     def quarantine_end(self, tag):
-        del self.quarantine[tag]
+        self.quarantine.discard(tag)
         self.strict_order = False
         if tag not in self.by_tag and tag not in self.flush_wait:
             self.free_order.append(tag)
