@@ -13,7 +13,8 @@ requirements gave findings DR-15 to DR-20, which were settled in the
 specification before the affected units were written. A review of the RTL
 against the SRAM macros, the specification text and power-up state gave
 findings DR-21 to DR-25. A review of the RTL against the unit layouts and
-the known issues gave findings DR-26 to DR-29.
+the known issues gave findings DR-26 to DR-29, and a review of the change
+for DR-29 gave finding DR-30.
 
 2. Findings
 ===========
@@ -291,4 +292,15 @@ finding, and its state in the latest run of ``make test``.
        contains it under the fatal-only trigger.
      - ``test_tracker_paths.timeout_tag_reuse_late_completion``,
        ``test_tracker_paths.very_late_completion_reads``,
-       ``test_tracker_paths.tag_pool_dry``. TBD
+       ``test_tracker_paths.tag_pool_dry``, ``test_model_cases.late_cpl_in_quarantine``.
+       Passes in ``make test``.
+   * - DR-30
+     - A completion timeout and an unexpected completion of one port in the
+       same cycle logged the code of the timeout, which has no header, with
+       the header of the completion. The host stall of a dry pool would log
+       the same way.
+     - wrong log
+     - The log takes its code from the errors that carry a header. The
+       containment checker asserts that a logged code has a header.
+     - ``test_errors.log_timeout_with_unexpected_cpl``,
+       ``test_errors.log_host_stall_with_unexpected_cpl``. Passes in ``make test``.

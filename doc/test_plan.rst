@@ -163,10 +163,13 @@ label.
        ``snd_ds_sched_cov.c_tx_stall``
    * - Tag pool and completion checks
      - ``test_tracker_paths.tag_exhaustion``, ``test_containment.hang_during_tag_exhaustion``,
-       ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_errors.malformed_completions``,
+       ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_tracker_paths.very_late_completion_reads``,
+       ``test_tracker_paths.tag_pool_dry``, ``test_errors.malformed_completions``,
+       ``test_errors.log_timeout_with_unexpected_cpl``, ``test_errors.log_host_stall_with_unexpected_cpl``,
        ``test_tracker_paths.crs_visibility_and_retries``, tracker unit testbench
      - ``snd_cpl_tracker_cov.c_tags_all_in_flight``, ``snd_cpl_tracker_cov.c_free_list_empty``,
-       ``snd_cpl_tracker_cov.c_quarantine``, ``snd_cpl_tracker_cov.c_flush_wait``,
+       ``snd_cpl_tracker_cov.c_quarantine``, ``snd_cpl_tracker_cov.c_pool_dry``,
+       ``snd_cpl_tracker_cov.c_pool_dry_returned``, ``snd_cpl_tracker_cov.c_flush_wait``,
        ``snd_cpl_tracker_cov.c_unexpected``, ``snd_cpl_tracker_cov.c_malformed``,
        ``snd_cpl_tracker_cov.c_crs_vendor_id``
    * - Split completions per request, 1 to 8 at RCB 64 and 1 to 4 at RCB 128

@@ -11,12 +11,14 @@ from model import config as cfg
 from model.config import RegisterModel
 from model.tlp_expect import CA, CPL, ExpTlp
 from tb.common import now
+from tb.env import BAR32, BAR64, BAR_SIZE
 from tb.memory import OKAY, SLVERR
 from tb.tlp import (
-    MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, PcieId, Tlp, TlpType, is_mwr, make_mrd,
-    make_mwr,
+    MSG_ERR_COR, MSG_ERR_FATAL, MSG_ERR_NONFATAL, ROUTE_TO_RC, MessageTlp, PcieId, Tlp, TlpType, is_cfg, is_mrd,
+    is_mwr, make_mrd, make_mwr,
 )
 
+from .err_support import header_dwords
 from .rand_support import HOST_REGION, PORT_AREA, SYSTEM_MEMORY, endpoint_regions, random_enables
 
 ALL_ERRORS = (1 << (cfg.ERR_MSG_COR + 1)) - 1
@@ -30,6 +32,19 @@ UR_ADDRESS = 1 << 40
 # Memory that only the fault scripts write and read, one region per port
 FAULT_AREA = (SYSTEM_MEMORY + 0x400000, SYSTEM_MEMORY + 0x410000)
 FAULT_AREA_BYTES = 0x8000
+
+# Late completions on a port left NORMAL, timed from their request's first TX beat in
+# timeout periods: (share, earliest, latest). Only a completion later than about two
+# periods needs the quarantine to last until link down.
+LATE_ARRIVAL = ((0.45, 1.0, 2.0), (0.4, 2.0, 3.0), (0.15, 3.0, 4.0))
+REUSE_CHANCE = 0.5
+TWIN_CHANCE = 0.6
+TAG_VALUES = 32
+
+# BAR bytes read only by the tag reuse reads, in both windows of a port
+REUSE_OFFSET = 2 * HOST_REGION
+REUSE_BYTES = 0x4000
+REUSE_READS = 8
 
 
 def bits(*numbers):
@@ -51,6 +66,12 @@ class Faults:
         self.check = env.checker
         self.rng = env.rng
         self.script_id = 0
+        self.reuse_filled = [False, False]
+
+        # Timed-out tag values per port, each with the link epoch of its request
+        self.quarantine = [{}, {}]
+        for link in env.links:
+            link.tx_listeners.append(lambda record, port=link.port: self.quarantine_check(port, record))
 
         # UR and CA answers alternate from a start drawn by the seed alone,
         # because the shared stream moves with the design's cycle timing and
@@ -78,6 +99,26 @@ class Faults:
                 return False
             await RisingEdge(self.env.dut.clk)
         return True
+
+    def quarantine_check(self, port, record):
+        """No request takes a timed-out tag value again before its port's link has gone down."""
+        tlp = record.tlp
+        if not (is_mrd(tlp) or is_cfg(tlp)):
+            return
+        tag = int(tlp.tag)
+        held = self.quarantine[port].get(tag)
+        if held is None:
+            return
+        if held["epoch"] != record.epoch:
+            del self.quarantine[port][tag]
+            return
+        self.check.expect(False, f"port {port}: request at cycle {int(record.sop_cycle)} took tag {tag}, whose read "
+                                 f"first sent at cycle {int(held['cycle'])} timed out on the same link")
+        del self.quarantine[port][tag]
+
+    def quarantined(self, port):
+        epoch = self.env.links[port].epoch
+        return {tag for tag, held in self.quarantine[port].items() if held["epoch"] == epoch}
 
     async def state(self, port):
         return ((await self.env.read_reg(cfg.port_base(port) + cfg.STATUS)) >> 2) & 3
@@ -265,6 +306,8 @@ class Faults:
         partial = self.rng.random() < 0.5
         count = self.rng.randint(1, 2)
         taken = []
+        shapes = {}
+        first_beats = {}
 
         def hook(tlp, completions):
             if len(taken) >= count:
@@ -275,6 +318,11 @@ class Faults:
                     break
                 completions[:] = completer.completions(tlp)
             taken.append(tlp)
+            record = next((record for record in reversed(link.tx_log) if record.tlp is tlp), None)
+            first_beat = record.sop_cycle if record is not None else now()
+            shapes[id(tlp)] = [int(cpl.byte_count) for cpl in completions]
+            first_beats[id(tlp)] = first_beat
+            self.quarantine[port][int(tlp.tag)] = {"epoch": link.epoch, "cycle": first_beat}
             if not self.board.relaxed[port]:
                 self.board.fail_request(port, int(tlp.tag))
             if partial and len(completions) >= 2:
@@ -283,27 +331,209 @@ class Faults:
             self.stats.count("completion timeout", "whole request")
             return "hang"
 
-        async def inject():
+        async def expire():
             await self.read_script(port, count, timeout=(self.config(port).cto_us + 4) * TICK + 4000, partial=partial,
                                    hook=hook)
             self.check.expect(bool(taken), f"{what}: no MRd of port {port} was held")
-            for _, completions in completer.held:
-                for cpl in completions[:1]:
-                    item = link.send(cpl)
-                    item.unexpected = True
+            late = [(tlp, completions[0]) for tlp, completions in completer.held if completions]
             completer.held.clear()
-            await self.wait_for(lambda: link.idle() or not link.up, 3000, "late completions taken")
+
+            # Data that differs from the device memory shows on R if a late completion is ever accepted
+            for _, cpl in late:
+                cpl.set_data(self.rng.randbytes(len(cpl.data)))
+            return late
 
         what = "completion timeout"
-        # Containment flushes the tag, so the late completion is then dropped without an error of its own
         if self.contains(port, cfg.ERR_CPL_TIMEOUT):
+            # Containment takes the link down, and the device's pending completions end with it, so the
+            # late completions are sent at once
+            async def inject():
+                late = await expire()
+                for _, cpl in late:
+                    item = link.send(cpl)
+                    item.unexpected = True
+                await self.wait_for(lambda: link.idle() or not link.up, 3000, "late completions taken")
+
             await self.fault(port, cfg.ERR_CPL_TIMEOUT, inject, what, may=bits(cfg.ERR_UNEXP_CPL))
+            return
+
+        self.stats.errors[what] += 1
+        epoch = link.epoch
+        late = await expire()
+        first = None
+        if late:
+            first_beat = min(first_beats[id(tlp)] for tlp, _ in late)
+            first = await self.late_completions(port, late, shapes, first_beat, epoch, what)
+        self.stats.count("fault outcome", "port not contained")
+
+        # The log is read before the error check clears it
+        await env.cycles(400)
+        if first is not None:
+            await self.check_late_log(port, first, what)
+        await self.settle_exact(port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), 0, what, cycles=1)
+
+    async def late_completions(self, port, late, shapes, first_beat, epoch, what):
+        """Late completions at any time before link down are dropped as unexpected, on a port left NORMAL."""
+        env = self.env
+        link = env.links[port]
+        rng = self.rng
+
+        # Arrival time
+        pick = rng.random()
+        for share, earliest, latest in LATE_ARRIVAL:
+            if pick < share:
+                break
+            pick -= share
+        periods = rng.uniform(earliest, latest)
+        period = self.config(port).cto_us * TICK
+        arrival = first_beat + int(periods * period)
+        self.stats.count("completion timeout", f"late completion {earliest:g} to {latest:g} periods after its request")
+        env.log.info("%s: late completions of tags %s due at cycle %d, %.2f periods after cycle %d", what,
+                     [int(tlp.tag) for tlp, _ in late], arrival, periods, first_beat)
+
+        # Tag reuse while the completions are late
+        if rng.random() < REUSE_CHANCE:
+            await self.reuse_tags(port, arrival)
+        if now() < arrival:
+            await env.cycles(int(arrival - now()))
+        if not self.check.expect(link.up and link.epoch == epoch, f"{what}: port {port} link went down while its "
+                                                                  f"late completions waited"):
+            return None
+
+        # Delivery, with a read of the same shape in flight or alone
+        if rng.random() < TWIN_CHANCE:
+            items = await self.twin_read(port, late, shapes, what)
         else:
-            # The late completion comes inside the tag's quarantine, so it is dropped as unexpected
-            self.stats.errors[what] += 1
-            await inject()
-            self.stats.count("fault outcome", "port not contained")
-            await self.settle_exact(port, bits(cfg.ERR_CPL_TIMEOUT, cfg.ERR_UNEXP_CPL), 0, what)
+            items = await self.send_late(port, late)
+        return items[0] if items else None
+
+    async def send_late(self, port, late):
+        link = self.env.links[port]
+        items = []
+        for _, cpl in late:
+            item = link.send(cpl)
+            item.unexpected = True
+            items.append(item)
+        await self.wait_for(lambda: all(item.eop_cycle is not None or item.dropped for item in items), 3000,
+                            "late completions taken")
+        return items
+
+    async def check_late_log(self, port, item, what):
+        """The first late completion is the port's logged error, with its header."""
+        if not self.check.expect(item.eop_cycle is not None and not item.dropped,
+                                 f"{what}: port {port} did not take the late completion"):
+            return
+        base = cfg.port_base(port)
+        log = await self.env.read_reg(base + cfg.LOG_CTRL)
+        header = [await self.env.read_reg(base + cfg.LOG_HDR0 + 4 * index) for index in range(4)]
+        self.check.equal(log & 1, 1, f"{what}: port {port} log valid after the late completion")
+        self.check.equal((log >> 4) & 0xF, cfg.ERR_UNEXP_CPL, f"{what}: port {port} logged error bit")
+        self.check.equal([f"{word:08x}" for word in header], [f"{word:08x}" for word in header_dwords(item.header)],
+                         f"{what}: port {port} logged header of the late completion")
+
+    async def reuse_tags(self, port, until):
+        """Reads of the port's own area until every free tag value has been sent again, or until the deadline."""
+        env = self.env
+        link = env.links[port]
+        if not self.reuse_filled[port]:
+            for window in range(2):
+                env.fill_bar(port, env.pcie_address(port, window, REUSE_OFFSET), self.rng.randbytes(REUSE_BYTES))
+            self.reuse_filled[port] = True
+        wanted = set(range(TAG_VALUES)) - self.quarantined(port)
+        seen = set()
+
+        def listener(record):
+            if is_mrd(record.tlp) or is_cfg(record.tlp):
+                seen.add(int(record.tlp.tag))
+
+        link.tx_listeners.append(listener)
+        waves = 0
+        while not wanted <= seen and now() < until:
+            tasks = []
+            for index in range(REUSE_READS):
+                length = self.rng.choice((8, 64, 136, 256))
+                offset = REUSE_OFFSET + self.rng.randrange(0, REUSE_BYTES - length + 1, 8)
+                tasks.append(env.host.start_read(env.host_address(port, index % 2, offset), length,
+                                                 arid=self.next_id()))
+            await self.wait_for(lambda: all(task.done() for task in tasks), 6000, "tag reuse reads answered")
+            waves += 1
+        link.tx_listeners.remove(listener)
+        env.log.info("port %d: %d reuse waves sent %d of %d free tag values by cycle %d", port, waves,
+                     len(seen & wanted), len(wanted), now())
+        if wanted <= seen:
+            self.stats.count("completion timeout", "late completion after every free tag value was sent again")
+
+    async def twin_read(self, port, late, shapes, what):
+        """The late completions arrive while a read of the same shape as the first timed-out one waits.
+
+        Had the timed-out tag value been reused for it, the late completion would pass the byte count, lower
+        address and length checks and carry its data to R.
+        """
+        env = self.env
+        link = env.links[port]
+        traffic = self.traffic
+        completer = traffic.completers[port]
+        original, late_cpl = late[0]
+        shape = shapes[id(original)]
+        split = len(shape) > 1 and int(late_cpl.byte_count) != shape[0]
+        start = int(original.address) + original.get_first_be_offset()
+        window = 0 if BAR32[port] <= start < BAR32[port] + BAR_SIZE else 1
+        base = (BAR32, BAR64)[window][port]
+        held = []
+
+        def hook(tlp, completions):
+            if held or int(tlp.address) != int(original.address) or int(tlp.length) != int(original.length):
+                return None
+            held.append(tlp)
+            if split:
+                completions[:] = self.completions_like(port, tlp, shape)
+            return "hang"
+
+        traffic.host_paused[port] = True
+        await self.wait_for(lambda: not traffic.host_busy(port), 8000, "port's host requests before the twin read")
+        completer.fault = hook
+        task = env.host.start_read(env.host_address(port, window, start - base), original.get_be_byte_count(),
+                                   arid=self.next_id())
+        if not await self.wait_for(lambda: bool(held), 4000, "read of the same shape sent"):
+            completer.fault = None
+            traffic.host_paused[port] = False
+            return None
+        completer.fault = None
+        twin = held[0]
+        index = next(index for index, (tlp, _) in enumerate(completer.held) if tlp is twin)
+        _, completions = completer.held.pop(index)
+        self.stats.count("completion timeout", "late completion with a read of the same shape in flight")
+        env.log.info("%s: twin read at %#x tag %d, late completion tag %d byte count %d", what, int(twin.address),
+                     int(twin.tag), int(late_cpl.tag), int(late_cpl.byte_count))
+
+        # A split timed-out read has its twin take the same first split before the late remainder
+        if split:
+            first = link.send(completions.pop(0))
+            await self.wait_for(lambda: first.eop_cycle is not None or first.dropped, 3000, "twin's first split")
+        items = await self.send_late(port, late)
+        for cpl in completions:
+            link.send(cpl)
+        await self.wait_for(lambda: task.done(), 6000, "twin read answered")
+        traffic.host_paused[port] = False
+        return items
+
+    def completions_like(self, port, tlp, byte_counts):
+        """Completions of tlp split where a timed-out read's were, with the device's data."""
+        endpoint = self.env.links[port].endpoint
+        region, offset = endpoint.match_bar(tlp.address)
+        data = bytes(endpoint.regions[region][offset:offset + 4 * tlp.length])
+        completer_id = PcieId(endpoint.bus_num, 0, 0)
+        end = tlp.address + tlp.get_first_be_offset() + tlp.get_be_byte_count()
+        out = []
+        for index, count in enumerate(byte_counts):
+            current = end - count
+            stop = end - byte_counts[index + 1] if index + 1 < len(byte_counts) else end
+            cpl = Tlp.create_completion_data_for_tlp(tlp, completer_id)
+            cpl.byte_count = count
+            cpl.lower_address = current & 0x7F
+            cpl.set_data(data[(current & ~3) - tlp.address:((stop + 3) & ~3) - tlp.address])
+            out.append(cpl)
+        return out
 
     async def unsupported_request(self, port):
         env = self.env

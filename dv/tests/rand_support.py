@@ -627,6 +627,8 @@ MERGED_COVER = {
         "memory write error", "memory read error", "UR completion to a host read", "CA completion to a host read")]
         + [("fault outcome", "port contained"), ("fault outcome", "port not contained"),
            ("completion timeout", "after a first split"), ("completion timeout", "whole request"),
+           ("completion timeout", "late completion 2 to 3 periods after its request"),
+           ("completion timeout", "late completion with a read of the same shape in flight"),
            ("rst_n under traffic", "host and device traffic in flight")],
     "reset_pulses_under_traffic": [("rst_n low", "one cycle"), ("rst_n low", "several cycles")],
 }
