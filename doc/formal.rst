@@ -80,18 +80,25 @@ sched_reach    ``snd_ds_sched``     Cover: the reduced queues fill and drain,   
 tracker_tags   ``snd_cpl_tracker``  With 4 tag values and 2 in flight, a tag    ``a_alloc_fresh``,
                                     is allocated only when not in flight,       ``a_alloc_not_held``,
                                     quarantined or waiting out a flush, and     ``a_free_owned``,
-                                    released only while in flight. The          ``a_shadow_match``,
-                                    in-flight set equals the allocation         ``a_count_match``,
-                                    record and stays within the limit, the      ``a_values_kept``,
-                                    free list holds each free value once, and   ``a_max_in_flight``,
-                                    no value is lost. Includes the checker's    ``a_list_unique``,
-                                    immediate forms.                            ``a_list_pointers``,
-                                                                                ``a_hold_held``,
-                                                                                ``a_state_in_flight``
+                                    released only while in flight. A value      ``a_shadow_match``,
+                                    that timed out is not allocated before a    ``a_count_match``,
+                                    link down, and the host stall comes once    ``a_values_kept``,
+                                    when every value has timed out. The         ``a_max_in_flight``,
+                                    in-flight set equals the allocation         ``a_list_unique``,
+                                    record and stays within the limit, the      ``a_list_pointers``,
+                                    free list holds each free value once, and   ``a_hold_held``,
+                                    no value is lost. Includes the checker's    ``a_state_in_flight``,
+                                    immediate forms.                            ``a_quarantine_kept``,
+                                                                                ``a_host_stall_on_entry``,
+                                                                                ``a_host_stall_with_timeout``,
+                                                                                ``a_dry_not_ready``
 tracker_reach  ``snd_cpl_tracker``  Cover: pool full with a value in            none
-                                    quarantine, a value reused after
-                                    quarantine and after a flush, the pool
-                                    drained after being full and filled again.
+                                    quarantine, a value reused after its
+                                    quarantine ended at a link down and after
+                                    a flush, the pool drained after being full
+                                    and filled again, every value timed out
+                                    with the host stall, and an allocation
+                                    after the pool was dry.
 rx_window      ``snd_rx_check``     PH and PD in use never exceed the           ``a_ph_in_use``, ``a_pd_in_use``,
                                     advertised credits. The released-TLP        ``a_push_not_full``,
                                     window and its payload halves match the     ``a_write_in_free_space``
@@ -276,13 +283,15 @@ quarantine and in the flush wait, and every value is reused. Tick, timeout
 value, link state and flush are free, so timeouts, quarantine exits and
 flushes happen in any cycle. The harness keeps its own record of the tags in
 flight from the allocation handshake and the tracker's release selection,
-and checks the free list slot by slot: every live slot holds a value that is
+and a record of the values that timed out since the last link down, which
+no allocation may take. It checks the free list slot by slot: every live slot holds a value that is
 not held, and no two live slots hold the same value. The completion ring
 carries only payload and is a black box.
 
 ``tracker_tags`` closes by induction of depth 2 with the harness's
 strengthening: requests, timers and final releases lie inside the tags in
-flight, the open completion's tag is live and its status ends the request
+flight, the record of timed-out values equals the quarantine, the open
+completion's tag is live and its status ends the request
 when it is not successful, and a pending release that is not successful is
 final. The checker's release line count (``rel_lines`` not zero) needs the
 ring lines of each request as well. For a live request the lines still to
@@ -293,10 +302,11 @@ spans at most 33 lines. The open completion keeps the same relation for the
 values it will store at its last beat.
 
 ``tracker_reach`` shows from reset that the pool is full with a value in
-quarantine at step 6, that values come back through quarantine and through
-a flush and are allocated again by step 6, and that the pool drains after
-being full by step 10 and is full again by step 13. Its depth of 16 covers
-these states with margin.
+quarantine at step 6, that values come back through quarantine at a link
+down and through a flush and are allocated again by step 6, that every value
+has timed out with the host stall at step 9 and a value is allocated after
+that at step 11, and that the pool drains after being full by step 10 and
+is full again by step 13. Its depth of 16 covers these states with margin.
 
 3.3 Receive checker
 -------------------
