@@ -432,8 +432,8 @@ quarantine_hold_mid_tlp     CTO 50, trigger OFF. Read A's two-beat
                             dropped as unexpected at its last beat, and every
                             later read returns its own data (MC-1).
 late_cpl_in_quarantine      Read B times out, and its two split completions
-                            arrive more than one timeout period later while
-                            other values cycle. B's value is not used again,
+                            arrive three timeout periods later among newer
+                            reads of B's shape. B's value is not used again,
                             both completions are dropped as unexpected, and
                             every other read returns its own data (MC-2).
 very_late_completion_reads  Trigger FATAL_ONLY or OFF. Several reads time

@@ -76,7 +76,7 @@ The make targets are given in the following table.
 | `make test` | the unit testbenches (`dv/unit`) and the top-level suite (`dv/test_top.py`) on Verilator with assertions on, directed and constrained-random on fixed seeds |
 | `make coverage` | the unit and top-level suites on a coverage build, merged line and branch coverage of the shipped RTL and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs and cover runs, side by side, each with a 330 s limit |
-| `make mutants` | the 31 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of two rows |
+| `make mutants` | the 33 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of two rows |
 | `make synth` | OpenROAD flow synthesis on IHP SG13G2 with SRAM macros, then OpenSTA at the slow and fast corners |
 | `make gates` | Icarus runs of the synthesized netlist with the PDK's cell and SRAM models: reset from X and a main-path test |
 | `make pnr` | the stock OpenROAD flow unit by unit (`UNIT` selects one) and the report check `syn/pnr_check.py` |
@@ -119,7 +119,7 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (857 of 862 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 167 of 167 | `make coverage` |
 | Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 265 s | `make formal` |
-| Deliberate test bugs killed, proved equivalent or waived | all 31, at most 2 waived | 28 killed, 2 proved, 1 waived | `make mutants` |
+| Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 28 killed, 2 proved, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.333 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.085 ns | `make synth` |
 | Worst setup slack through the ports of any layout unit, slow corner | none | +2.333 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
@@ -153,7 +153,7 @@ all, in the CI run of this revision) are given in the following table. Depth is 
 | `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 19 |
 | `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 69 |
 
-The 31 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
+The 33 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
 product. In the latest `make mutants` run 28 were killed by the test that
 each row names (three of them by its cycle watchdog), m14 and m32 were
@@ -163,7 +163,8 @@ given in its row. Row m01 left the table when the read-table branch that it
 changed was removed, and m31 was drawn in its place from the host unit's
 control lines. Row m24 left when its line of the completion beat engine was
 rewritten for the registered staging read data, and m32 and m33 were drawn
-from the device read queue.
+from the device read queue. Rows m34 and m35 were added by hand for the
+timed-out tag values held until link down and the host stall of a dry pool.
 
 ## Known issues
 
@@ -175,7 +176,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 | `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 16 of the 17 units pass `syn/pnr_check.py` with the committed configuration (Sanderling-RC Unit Layouts, sections 4 and 5) |
 | Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). A larger hold margin at the macro pins of rx has not been tried |
 | Tag reuse order after link down | test finding not yet fixed | the tag values that a link down or a flush returns together rejoin the free list one per cycle, lowest value first, and a value released meanwhile overtakes those still waiting. After a link down, a stream of reads answered at once reached only values 0 to 12 in 64 allocations and every value after 124 (tracker unit test `reuse_under_stream`, kept in the suite as an expected failure). No data is wrong, because every such return follows a link down, which discards the device's pending completions |
-| Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits, or leaves every tag value of its port timed out, holds that port's requests until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
+| Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits holds that port's requests, and one that leaves every tag value of its port timed out holds its non-posted requests, until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
 | Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 20 took 265 s and 248 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
 | Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.333 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
