@@ -44,16 +44,14 @@ The simulation is functional only. Timing is left to static timing analysis
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with a 12.5 ns
 clock. The timing is taken before placement, without wire parasitics and
 with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
-sections 3 and 4 used the netlist of the RTL of commit 4261603. The shipped
-RTL of this revision differs from it only in the width expression of the
-completion beat count, which evaluates to the same 5 bits. The size of the
-netlist is given in the following table.
+sections 3 and 4 used the netlist of the RTL of this revision. The size of
+the netlist is given in the following table.
 
 ==========================  ===============================================
 Figure                      Value
 ==========================  ===============================================
-Cells, macros included      296,160
-Chip area                   9.39 mm2 (9,392,271 um2)
+Cells, macros included      297,198
+Chip area                   9.40 mm2 (9,402,704 um2)
 SRAM macros                 40 (24 of 64x32, 8 of 256x32, 8 of 512x32 bits)
 ==========================  ===============================================
 
@@ -62,11 +60,11 @@ The timing of the same netlist is given in the following table.
 ==================================  ==============  ==============
 Figure                              Slow corner     Fast corner
 ==================================  ==============  ==============
-Worst setup slack                   +2.333 ns       +4.085 ns
+Worst setup slack                   +2.348 ns       +4.063 ns
 Worst hold slack before CTS         -0.799 ns       -0.353 ns
-Hold total negative slack           -827.055 ns     -385.896 ns
-Failing hold endpoints              1,451           1,481
-Failing hold endpoints at macros    1,451           1,481
+Hold total negative slack           -826.947 ns     -385.733 ns
+Failing hold endpoints              1,449           1,480
+Failing hold endpoints at macros    1,449           1,480
 ==================================  ==============  ==============
 
 Every failing hold endpoint is an input pin of an SRAM macro. The worst are

@@ -120,10 +120,10 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Cover points of the test plan hit | all | 167 of 167 | `make coverage` |
 | Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 265 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 28 killed, 2 proved, 1 waived | `make mutants` |
-| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.333 ns | `make synth` |
-| Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.085 ns | `make synth` |
-| Worst setup slack through the ports of any layout unit, slow corner | none | +2.333 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
-| Cells and area after synthesis, 40 SRAM macros included | none | 296,160 cells, 9.39 mm2 | `make synth` |
+| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
+| Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.063 ns | `make synth` |
+| Worst setup slack through the ports of any layout unit, slow corner | none | +2.348 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
+| Cells and area after synthesis, 40 SRAM macros included | none | 297,198 cells, 9.40 mm2 | `make synth` |
 | Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
 | Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units. rx routes and meets setup but misses hold by 0.033 ns (slow) | `make pnr` |
@@ -179,7 +179,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits holds that port's requests, and one that leaves every tag value of its port timed out holds its non-posted requests, until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
 | Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 20 took 265 s and 248 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
-| Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.333 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
+| Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.348 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
 ## Packages
