@@ -153,14 +153,14 @@ one core per run.
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     112      135  pass, 42 outputs known at 17 sample points
-Main path        138      479  pass, 1,119 cycles, 3,223 checks, seed 1
+Reset from X     87       93   pass, 42 outputs known at 17 sample points
+Main path        108      351  pass, 1,119 cycles, 3,223 checks, seed 1
 ===============  =======  ===  ====================================================
 
 The runs shared the machine with layout runs and simulations at a load near
-24, so loading the netlist took about two minutes of each run, and the
-main-path test simulated about 2 cycles per second. The two runs took about
-15 minutes.
+15, so loading the netlist took about a minute and a half of each run, and
+the main-path test simulated about 3 cycles per second. The two runs took
+about 11 minutes.
 The SRAM monitor found no cycle that wrote and read one line of a macro
 together, so no read word was set to X, and the path of the memory agent
 that resolves a beat with X in its unused lanes was not taken in this run.

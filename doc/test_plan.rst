@@ -284,21 +284,21 @@ trigger.
 The figures of the latest run of ``make coverage`` are given in the following
 table. It ran in ``.ci/run`` on a clean checkout of this revision, eight
 simulations at a time on the eight-core build machine while layout runs kept
-its load near 23, passed all 171 test cases (168 top-level cases and the
-three unit testbenches) and merged their 171 data files. The run took 876 s
+its load near 16, passed all 178 test cases (175 top-level cases and the
+three unit testbenches) and merged their 178 data files. The run took 602 s
 from start to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
 line coverage, shipped RTL     95.4 % (575 of 603)     at least 90 %
-branch coverage, shipped RTL   99.4 % (857 of 862)     at least 90 %
-cover points hit               167 of 167              all
+branch coverage, shipped RTL   99.4 % (855 of 860)     at least 90 %
+cover points hit               169 of 169              all
 =============================  ======================  ==============
 
-``make coverage`` prints the count of every cover point, and 13 of them are
+``make coverage`` prints the count of every cover point, and 12 of them are
 hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
-``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 8 of the
+``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 7 of the
 42 error and trigger pairs of ``snd_containment_cov``.
 
 Beyond the fixed seeds, further seeds were each run once with

@@ -116,9 +116,9 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Completion timeout, CTO 50 us and 64 us (4,000 and 5,120 cycles), four reads each | fires no earlier than programmed and at most one 80-cycle tick after | SLVERR 4,023 to 4,078 and 5,138 to 5,193 cycles after the MRd, R path included | `make test` |
 | Containment gate after detection | within 2 cycles | proved at the containment unit's outputs (`cont_gate`), asserted at the AXI pins in every simulation | `make formal`, `make test` |
 | Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (575 of 603 line points) | `make coverage` |
-| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (857 of 862 branch points) | `make coverage` |
-| Cover points of the test plan hit | all | 167 of 167 | `make coverage` |
-| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 265 s | `make formal` |
+| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (855 of 860 branch points) | `make coverage` |
+| Cover points of the test plan hit | all | 169 of 169 | `make coverage` |
+| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 164 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 28 killed, 2 proved, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.063 ns | `make synth` |
@@ -128,30 +128,30 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
 | Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units. rx routes and meets setup but misses hold by 0.033 ns (slow) | `make pnr` |
 
-The formal proofs of the latest `make formal` run (eight at a time, 265 s in
+The formal proofs of the latest `make formal` run (eight at a time, 164 s in
 all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
 `prove` run (a dash for PDR, which has none) and the search depth of a
 `cover` run. No proof is bounded.
 
 | Proof | Unit | Sizes | Mode | Depth | Engine | Result | Seconds |
 |---|---|---|---|---|---|---|---|
-| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 4 |
-| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 5 |
-| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 26 |
-| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 22 |
+| `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
+| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 3 |
+| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 21 |
+| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 18 |
 | `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 6 |
-| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 12 |
-| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 37 |
-| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 265 |
-| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 55 |
-| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 46 |
-| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 152 |
-| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 248 |
-| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 97 |
-| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 36 |
-| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 74 |
+| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 9 |
+| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 27 |
+| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 164 |
+| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 44 |
+| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 33 |
+| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 107 |
+| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 155 |
+| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 70 |
+| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 27 |
+| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 55 |
 | `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 19 |
-| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 69 |
+| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 52 |
 
 The 33 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
@@ -177,7 +177,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). A larger hold margin at the macro pins of rx has not been tried |
 | Tag reuse order after link down | test finding not yet fixed | the tag values that a link down or a flush returns together rejoin the free list one per cycle, lowest value first, and a value released meanwhile overtakes those still waiting. After a link down, a stream of reads answered at once reached only values 0 to 12 in 64 allocations and every value after 124 (tracker unit test `reuse_under_stream`, kept in the suite as an expected failure). No data is wrong, because every such return follows a link down, which discards the device's pending completions |
 | Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits holds that port's requests, and one that leaves every tag value of its port timed out holds its non-posted requests, until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
-| Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 20 took 265 s and 248 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
+| Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 16 took 164 s and 155 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same host and scheduler RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
 | Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.348 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
