@@ -88,10 +88,10 @@ Debian, the Python packages with `make setup`), checks the tools, and runs
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants`, printing the wall time of each. `make synth`, `make gates`,
 `make pnr` and `make model` run outside CI. The latest `.ci/run` on a clean
-checkout of this revision, with an empty HOME, passed in 51 minutes on 8
-cores with the default job counts while layout runs kept the load between 17
-and 25 (lint 49 s, elab 19 s, test 883 s, coverage 876 s, formal 265 s,
-mutants 944 s). The aim is half an hour, and an earlier revision took 17
+checkout of this revision, with an empty HOME, passed in 36 minutes on 8
+cores with the default job counts while layout runs kept the load between 12
+and 19 (lint 30 s, elab 18 s, test 594 s, coverage 602 s, formal 164 s,
+mutants 745 s). The aim is half an hour, and an earlier revision took 17
 minutes on 8 idle cores. The top-level suite runs one simulation per core,
 or `SND_JOBS` at once. `make mutants` runs one mutant per two cores
 (`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
@@ -119,7 +119,7 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (855 of 860 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 169 of 169 | `make coverage` |
 | Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 164 s | `make formal` |
-| Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 28 killed, 2 proved, 1 waived | `make mutants` |
+| Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 30 killed, 2 proved, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.063 ns | `make synth` |
 | Worst setup slack through the ports of any layout unit, slow corner | none | +2.348 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
@@ -155,7 +155,7 @@ all, in the CI run of this revision) are given in the following table. Depth is 
 
 The 33 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
-product. In the latest `make mutants` run 28 were killed by the test that
+product. In the latest `make mutants` run 30 were killed by the test that
 each row names (three of them by its cycle watchdog), m14 and m32 were
 proved equivalent by k-induction on a miter (`dv/mutants/prove.sh`), each
 against a control row that its test kills, and m25 is waived with the reason
