@@ -14,7 +14,7 @@ specification before the affected units were written. A review of the RTL
 against the SRAM macros, the specification text and power-up state gave
 findings DR-21 to DR-25. A review of the RTL against the unit layouts and
 the known issues gave findings DR-26 to DR-29, and a review of the change
-for DR-29 gave finding DR-30.
+for DR-29 gave findings DR-30 and DR-31.
 
 2. Findings
 ===========
@@ -304,3 +304,14 @@ finding, and its state in the latest run of ``make test``.
        containment checker asserts that a logged code has a header.
      - ``test_errors.log_timeout_with_unexpected_cpl``,
        ``test_errors.log_host_stall_with_unexpected_cpl``. Passes in ``make test``.
+   * - DR-31
+     - After a link down returned all 32 tag values, a stream of reads
+       answered at once reached only values 0 to 12 in 64 allocations,
+       because the returned values rejoin the free list one per cycle,
+       lowest first, and a value released meanwhile overtakes them.
+     - reuse order
+     - None yet. No data is wrong, because every return of many values
+       follows a link down, which discards the device's pending
+       completions. It is listed in the known issues.
+     - Tracker unit test ``reuse_under_stream``, which fails and is kept in
+       the suite as an expected failure.
