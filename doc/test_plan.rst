@@ -318,6 +318,11 @@ reset_pulses_under_traffic), and every one passed. 180 of them were picked
 because their first modes have MPS 128 and RCB 64, memory W and B stalls, TX
 and MSI stalls or tight completion credits.
 
+On this revision, with late completions up to four timeout periods late in
+the fault scripts, seeds 40000 to 40039 of random_errors and 40000 to 40019
+of random_traffic were each run once in the same way, outside any make
+target, and every one passed.
+
 4.2 Points not reached
 ----------------------
 
