@@ -25,10 +25,11 @@ module snd_cpl_free_list
   localparam int VALUE_W = $clog2(VALUES);
   localparam int COUNT_W = $clog2(VALUES + 1);
 
-  logic [VALUE_W-1:0] slot      [VALUES];
+  logic [VALUE_W-1:0] slot         [VALUES];
   logic [VALUE_W-1:0] rd_ptr;
   logic [VALUE_W-1:0] wr_ptr;
   logic [ VALUES-1:0] returning;
+  logic [ VALUES-1:0] return_grant;
   logic               push;
   logic [VALUE_W-1:0] push_tag;
 
@@ -36,15 +37,26 @@ module snd_cpl_free_list
   assign head      = slot[rd_ptr];
 
   // Return selection, one value per cycle
+  // Round robin, so that a value released while the batch of a link down or
+  // flush returns waits behind that batch instead of overtaking it.
   assign returning = held & ~hold;
+  assign push      = (returning != '0);
+
+  snd_rr_arb #(
+      .N(VALUES)
+  ) u_return_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (returning),
+      .advance(1'b1),
+      .grant  (return_grant)
+  );
 
   always_comb begin
-    push     = 1'b0;
     push_tag = '0;
-    for (int i = VALUES - 1; i >= 0; i--) begin
-      if (returning[i]) begin
-        push     = 1'b1;
-        push_tag = VALUE_W'($unsigned(i));
+    for (int i = 0; i < VALUES; i++) begin
+      if (return_grant[i]) begin
+        push_tag = push_tag | VALUE_W'($unsigned(i));
       end
     end
   end

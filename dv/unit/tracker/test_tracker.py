@@ -1079,9 +1079,7 @@ async def pool_runs_dry(dut):
     env.finish()
 
 
-# Known issue: values returned together by link down rejoin the free list one
-# per cycle, lowest first, and a value released meanwhile overtakes them
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def reuse_under_stream(dut):
     """After link down returns the whole pool, a steady read stream reaches every value."""
     period = 6
