@@ -310,8 +310,8 @@ finding, and its state in the latest run of ``make test``.
        because the returned values rejoin the free list one per cycle,
        lowest first, and a value released meanwhile overtakes them.
      - reuse order
-     - None yet. No data is wrong, because every return of many values
-       follows a link down, which discards the device's pending
-       completions. It is listed in the known issues.
-     - Tracker unit test ``reuse_under_stream``, which fails and is kept in
-       the suite as an expected failure.
+     - The free list takes returning values round robin, so a value
+       released while a batch returns waits behind the batch. No data was
+       wrong before the fix, because every return of many values follows a
+       link down, which discards the device's pending completions.
+     - Tracker unit test ``reuse_under_stream``. Passes in ``make test``.

@@ -175,7 +175,6 @@ built, a test finding not yet fixed, or a limit of the specification.
 |---|---|---|
 | `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 16 of the 17 units pass `syn/pnr_check.py` with the committed configuration (Sanderling-RC Unit Layouts, sections 4 and 5) |
 | Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). A larger hold margin at the macro pins of rx has not been tried |
-| Tag reuse order after link down | test finding not yet fixed | the tag values that a link down or a flush returns together rejoin the free list one per cycle, lowest value first, and a value released meanwhile overtakes those still waiting. After a link down, a stream of reads answered at once reached only values 0 to 12 in 64 allocations and every value after 124 (tracker unit test `reuse_under_stream`, kept in the suite as an expected failure). No data is wrong, because every such return follows a link down, which discards the device's pending completions |
 | Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits holds that port's requests, and one that leaves every tag value of its port timed out holds its non-posted requests, until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
 | Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 16 took 164 s and 155 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same host and scheduler RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
