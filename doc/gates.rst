@@ -42,10 +42,12 @@ The simulation is functional only. Timing is left to static timing analysis
 ``make synth`` runs the synthesis step of the OpenROAD flow on the whole top
 (Yosys with ``read_slang``, ``-noabc``) and then OpenSTA on the netlist at
 the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners with a 12.5 ns
-clock. The timing is taken before placement, without wire parasitics and
-with ``rst_n`` untimed, because the reset is not yet buffered. The runs of
-sections 3 and 4 used the netlist of the RTL of this revision. The size of
-the netlist is given in the following table.
+clock. At the fast corner the standard cells are at -40 C, while the SRAM
+macros are read from their 1.32 V, -55 C libraries, the only fast corner
+that the PDK gives for them. The timing is taken before placement, without
+wire parasitics and with ``rst_n`` untimed, because the reset is not yet
+buffered. The runs of sections 3 and 4 used the netlist of the RTL of this
+revision. The size of the netlist is given in the following table.
 
 ==========================  ===============================================
 Figure                      Value
