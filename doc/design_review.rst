@@ -5,16 +5,16 @@ Sanderling-RC Design Review
 1. Method
 =========
 
-Before design work the architecture was reviewed independently, from the
-requirements and the architecture only. Each finding below is a concrete
-failing case worked through it step by step, and the architecture was
-changed for every one. A second reading of the architecture and the
-requirements gave findings DR-15 to DR-20, which were settled in the
-specification before the affected units were written. A review of the RTL
-against the SRAM macros, the specification text and power-up state gave
-findings DR-21 to DR-25. A review of the RTL against the unit layouts and
-the known issues gave findings DR-26 to DR-29, and a review of the change
-for DR-29 gave findings DR-30 and DR-31.
+Before design work the architecture was reviewed from the requirements and
+the architecture only. Each finding below is a concrete failing case worked
+through it step by step, and the architecture was changed for every one. A
+second reading of the architecture and the requirements gave findings DR-15
+to DR-20, which were settled in the Sanderling-RC Interface Specification
+before the affected units were written. A review of the RTL against the SRAM
+macros, the specification text and power-up state gave findings DR-21 to
+DR-25. A review of the RTL against the unit layouts and the README's known
+issues gave findings DR-26 to DR-29, and a review of the change for DR-29
+gave findings DR-30 and DR-31.
 
 2. Findings
 ===========
@@ -193,15 +193,16 @@ finding, and its state in the latest run of ``make test``.
      - The RAM model returns X for a read of the row being written, and an
        assertion bound to every RAM fails on it. The posted buffer skips the
        bank read of an upper half that is being written, whose data is never
-       used. Section 13 of the specification gives the rule for every RAM.
+       used. Section 13 of the Sanderling-RC Interface Specification gives
+       the rule for every RAM.
      - ``test_review_cases.posted_reads_past_tlp_end``, and
        ``device_dma.device_memory_writes`` and ``device_dma.msi_after_writes``,
        which failed on the assertion before the fix. Passes in ``make test``.
    * - DR-22
      - A contained port whose link model raised ``dl_up`` again while
        ``link_disable`` was still high saw no rise of ``dl_up`` under the
-       wording of section 9.3, so it would stay down until ``dl_up`` fell and
-       need a second release.
+       wording of section 9.3 of the Sanderling-RC Interface Specification,
+       so it would stay down until ``dl_up`` fell and need a second release.
      - hang
      - The port comes up in the cycle after ``dl_up`` is high with
        ``link_disable`` low, whichever changed last, with the same actions as
@@ -210,20 +211,23 @@ finding, and its state in the latest run of ``make test``.
      - ``test_review_cases.release_with_dl_up_high``, passes in ``make
        test``, and the proof ``cont_gate``, which passes
    * - DR-23
-     - A wrapped line of section 11 began with "9.3." and rendered as a
-       numbered list, and the port tables and the port state table had text
-       in the column margin, so they did not render.
+     - A wrapped line of section 11 of the Sanderling-RC Interface
+       Specification began with "9.3." and rendered as a numbered list, and
+       the port tables and the port state table had text in the column
+       margin, so they did not render.
      - documentation
      - The line is reflowed and the tables are widened. No line of the
-       specification starts with a number and a period outside a heading.
-     - docutils parse of every document, no enumerated list and no table
-       error
+       Sanderling-RC Interface Specification starts with a number and a
+       period outside a heading.
+     - None. This is a documentation fix with no test.
    * - DR-24
-     - Section 8.3 gave the late completion after the quarantine without its
-       condition, so it read as a design defect.
+     - Section 8.3 of the Sanderling-RC Interface Specification gave the
+       late completion after the quarantine without its condition, so it
+       read as a design defect.
      - documentation
      - It was stated as a limit of the PCIe tag and completion timeout
-       rules. DR-29 removed the limit, and section 8.3 no longer has it.
+       rules. DR-29 removed the limit, and section 8.3 of the Sanderling-RC
+       Interface Specification no longer has it.
      - ``test_tracker_paths.timeout_tag_reuse_late_completion``,
        ``test_model_cases.late_cpl_in_quarantine``. Passes in ``make test``.
    * - DR-25
@@ -231,8 +235,8 @@ finding, and its state in the latest run of ``make test``.
        flops and kept the old header across a reset. With every flop
        starting at 0 in simulation they read 0 after power-up.
      - wrong register value
-     - The logged header is reset to 0, and section 10.3 gives the reset
-       value.
+     - The logged header is reset to 0, and section 10.3 of the
+       Sanderling-RC Interface Specification gives the reset value.
      - ``test_review_cases.status_after_reset``, which failed before the fix
        with random and all-ones power-up state and after every reset. Passes in ``make test``, which runs every case from random power-up state
        (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite
@@ -250,8 +254,8 @@ finding, and its state in the latest run of ``make test``.
        The W skid buffer grows from two to three beats, so W still streams
        back to back, and the completion beat queue of each port grows from
        16 to 24 beats, so a completion starts while the last beats of the
-       one before still wait. Section 13 of the specification gives the
-       rule.
+       one before still wait. Section 13 of the Sanderling-RC Interface
+       Specification gives the rule.
      - ``test_rates.memwr_rate_256``, ``test_rates.memwr_rate_128``,
        ``test_rates.memwr_rate_unaligned``, ``test_rates.completion_rate``,
        ``targets.streaming_dma``, the checker assertions ``a_w_back_to_back``,
@@ -259,10 +263,13 @@ finding, and its state in the latest run of ``make test``.
        and the two on the read data registers (``a_stage_data_held``,
        ``a_post_data_held``), the proofs ``dma_slots`` and ``dma_reach``, and
        the port slack of every layout unit in ``make synth``. Passes in
-       ``make test``, ``make formal`` and ``make synth``. With either read
-       data register removed in a copy, ``device_dma.device_memory_reads``
-       or ``device_dma.device_memory_writes`` fails on its register
-       assertion.
+       ``make test``, ``make formal`` and ``make synth``. In a one-off run
+       on an edited copy, which the repository does not reproduce,
+       ``device_dma.device_memory_reads`` or
+       ``device_dma.device_memory_writes`` failed on its register assertion
+       with either read data register removed. The reproducible deliberate
+       faults are the rows of the mutation table, which ``make mutants``
+       runs.
    * - DR-27
      - Eleven of the passing unit layouts had been made with earlier repair
        settings and constraints, so they did not show that the committed
