@@ -5,19 +5,16 @@ Sanderling-RC Formal Proofs
 1. Proofs
 =========
 
-SymbiYosys proves the block invariants that simulation reaches least often:
-posted ordering in the downstream scheduler, tag ownership in the completion
-tracker, ownership of the host read table and of the DMA staging slots,
-credit limits in both directions, and the containment gate at the
-containment unit's outputs. Each proof reads its unit (two units for the DMA
-proofs) and a harness from ``formal/`` with ``read_slang -D FORMAL``, and
-also the unit's bound checker in the scheduler, tracker and receive proofs
-and in ``cont_gate``. The harness instantiates the unit with its interfaces,
-drives every input freely, constrains the environment with ``assume`` as the
+Each SymbiYosys proof reads its unit (two units for the DMA proofs) and a
+harness from ``formal/`` with ``read_slang -D FORMAL``, and also the unit's
+bound checker in the scheduler, tracker and receive proofs and in
+``cont_gate``. The harness instantiates the unit with its interfaces, drives
+every input freely, constrains the environment with ``assume`` as the
 interface specification describes it, and holds the immediate assertions
 together with any auxiliary state they need. Harnesses reach internal
 signals by hierarchical reference, so that induction can be strengthened
-without touching the RTL.
+without touching the RTL. The proofs target the block invariants that
+simulation reaches least often, and section 2 lists them.
 
 The downstream scheduler and the receive checker take their queue sizes as
 parameters whose defaults are the package values. Their harnesses set them
@@ -202,8 +199,10 @@ Parameter          Shipped  ``sched_credit``  ``sched_order``, ``sched_chk``
 The parameters change only queue depths, pointer widths and the number of
 data lines. The stamps, sticky fence bits and credit checks do not depend
 on them. The ordering induction of ``sched_order`` also closed at the
-shipped sizes in one run outside ``make formal`` (144 s), which is too long
-for CI.
+shipped sizes (144 s), which is too long for CI. That was a one-off run on
+an edited copy with the shipped sizes set, which the repository does not
+reproduce, because neither ``sched_order.sby`` nor ``formal/run.sh`` takes
+a size override.
 
 The ordering harness follows one posted TLP, one non-posted request and one
 completion, each picked by a free input as it is queued. A posted TLP is
@@ -268,11 +267,12 @@ followed completion leave after waiting behind a posted TLP by step 6, an
 RO completion passes a posted TLP at step 3, and a followed posted TLP
 leaves behind another by step 5.
 
-Each proof was also run once against deliberate faults in a scratch copy:
-completions always eligible, RO without RO_EN, IDO accepted as an
-exception, requests always eligible, the PD check left out, and the
-checker's header queue read from the wrong end. Each fault made its proof
-fail.
+Each proof was also run against deliberate faults, in one-off runs on
+edited copies that the repository does not reproduce. Completions always
+eligible, RO without RO_EN, IDO accepted as an exception, requests always
+eligible, the PD check left out, and the checker's header queue read from
+the wrong end each made its proof fail. The reproducible deliberate faults
+are the rows of the mutation table, which ``make mutants`` runs.
 
 3.2 Completion tracker
 ----------------------
@@ -284,16 +284,20 @@ value, link state and flush are free, so timeouts, quarantine exits and
 flushes happen in any cycle. The harness keeps its own record of the tags in
 flight from the allocation handshake and the tracker's release selection,
 and a record of the values that timed out since the last link down, which
-no allocation may take. It checks the free list slot by slot: every live slot holds a value that is
-not held, and no two live slots hold the same value. The completion ring
-carries only payload and is a black box.
+no allocation may take. It checks the free list slot by slot. Every live
+slot holds a value that is not held, and no two live slots hold the same
+value. The completion ring carries only payload and is a black box.
 
 ``tracker_tags`` closes by induction of depth 2 with the harness's
-strengthening: requests, timers and final releases lie inside the tags in
-flight, the record of timed-out values equals the quarantine, the open
-completion's tag is live and its status ends the request
-when it is not successful, and a pending release that is not successful is
-final. The checker's release line count (``rel_lines`` not zero) needs the
+strengthening invariants, which state the following:
+
+- Requests, timers and final releases lie inside the tags in flight.
+- The record of timed-out values equals the quarantine.
+- The open completion's tag is live, and its status ends the request when
+  it is not successful.
+- A pending release that is not successful is final.
+
+The checker's release line count (``rel_lines`` not zero) needs the
 ring lines of each request as well. For a live request the lines still to
 be written equal the span of its lower address and the bytes it still
 expects, a request that ended has written up to its end line, a release is
@@ -328,7 +332,9 @@ and the occupancy never has to be summed, which keeps the solver fast.
 invariants as assumptions and proves the credit balances by 1-induction.
 Facts of the header decoder that both use are proved in the same runs on a
 second decoder driven by a free header. At 8 headers and 64 halves the
-window induction did not finish within 400 s.
+window induction did not finish within 400 s. That was a one-off run on an
+edited copy with the larger sizes set, which the repository does not
+reproduce.
 
 ``rx_reach`` is a cover run of depth 9. Every header credit is taken by
 step 6, and the buffer holds four TLPs at the same step. A TLP is refused
@@ -375,25 +381,27 @@ Assertion             Checker                  Rule
 The containment tests ``gate_with_memory_requests_waiting`` and
 ``gate_with_msi_waiting`` hold the memory port and the interrupt stream
 across a detection, so that AW, AR and MSI transfers of the port are waiting
-when its gate rises. Each of these assertions was seen to fail once against
-deliberate faults in a scratch copy, in which the gate was left out of the
-AW, AR, W strobe and MSI paths and out of the R response kind, in cases of
-the same kind. The same cases passed on the unchanged design. In addition,
-the containment tests of ``make test-top`` check every output of the
-contained port at the pins from cycle d+2, with d estimated from the rise of
-``irq_err``.
+when its gate rises. In one-off runs on edited copies, which the repository
+does not reproduce, the gate was left out of the AW, AR, W strobe and MSI
+paths and out of the R response kind, and each of these assertions failed in
+cases of the same kind. The same cases passed on the unchanged design. The
+reproducible deliberate faults are the rows of the mutation table, which
+``make mutants`` runs. In addition, the containment tests of
+``make test-top`` check every output of the contained port at the pins from
+cycle d+2, with d estimated from the rise of ``irq_err``.
 
-The 128-cycle answer of section 9.4 is not proved either. It is checked in
-every simulation by ``a_contained_answered`` in the top-level checker. The
-check starts at the flush of a contained port (detection plus one cycle)
-when RREADY and BREADY are high and every accepted write has its W data in,
-and it stops when RREADY or BREADY falls or the port returns to NORMAL. It
-fails when the host bridge still holds a request of the port (its ``idle``
-is low) 128 cycles after detection, or 128 cycles plus the burst length when
-the port owes more than 60 beats. In the containment tests of
-``make test-top`` the slowest answers came 121 cycles after detection with
-both ports contained at the owed-beat cap and 125 cycles after detection
-with the R channel shared with local answers.
+The 128-cycle answer of section 9.4 of the Sanderling-RC Interface
+Specification is not proved either. It is checked in every simulation by
+``a_contained_answered`` in the top-level checker. The check starts at the
+flush of a contained port (detection plus one cycle) when RREADY and BREADY
+are high and every accepted write has its W data in, and it stops when
+RREADY or BREADY falls or the port returns to NORMAL. It fails when the host
+bridge still holds a request of the port (its ``idle`` is low) 128 cycles
+after detection, or 128 cycles plus the burst length when the port owes more
+than 60 beats. In the containment tests of ``make test-top`` the slowest
+answers came 121 cycles after detection with both ports contained at the
+owed-beat cap and 125 cycles after detection with the R channel shared with
+local answers.
 
 3.5 Host read table
 -------------------
@@ -567,11 +575,12 @@ The proofs leave out the following:
   it covers is made of per-value bit vectors, pointers and counters whose
   widths follow the size parameters, which is why the reduced size is taken
   as representative. The same harness also passed at 8 values with 4 in
-  flight, in a run made once outside ``make formal``. At 32 values its
-  induction did not end within 330 s, so at the shipped size the same rules
-  are checked by the concurrent forms in simulation. The host and DMA
-  proofs also run at the shipped sizes, while their cover runs use the
-  reduced sizes only.
+  flight. At 32 values its induction did not end within 330 s, so at the
+  shipped size the same rules are checked by the concurrent forms in
+  simulation. Both were one-off runs on an edited copy of the harness, whose
+  sizes are fixed in its source, and the repository does not reproduce
+  them. The host and DMA proofs also run at the shipped sizes, while their
+  cover runs use the reduced sizes only.
 - The scheduler and receive proofs are unbounded, but all except
   ``sched_credit`` run at reduced sizes. That the shipped sizes behave the
   same rests on the size parameters changing only depths and widths
