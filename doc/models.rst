@@ -333,8 +333,9 @@ after 88 million states. It was cut down to the sizes of section 2.2.
 ---------
 
 Each model was also run with the alternatives that the architecture left
-open. Two of them fail in the pipeline model, and the counterexamples are
-given in the following table.
+open. These were one-off runs on edited copies of the models, and
+``make model`` does not reproduce them. Two of the alternatives fail in the
+pipeline model, and the counterexamples are given in the following table.
 
 =====  =================================  ==================================
 ID     Alternative                        Counterexample
@@ -366,13 +367,15 @@ meet a value that a newer request holds, however late it comes. The hold on
 the quarantine end that closed MC-1 and the bound on late completions that
 MC-2 rested on are no longer needed and were removed from the models.
 
-With the quarantine of one timeout period restored, the pipeline model fails
-within six cycles. The first invariant to fail is that a live tag value
-serves only its own request, when read C takes the value while A's
+In a one-off run on an edited copy of the pipeline model with the quarantine
+of one timeout period restored, which ``make model`` does not reproduce, the
+model failed within six cycles. The first invariant to fail was that a live
+tag value serves only its own request, when read C takes the value while A's
 completion can still arrive. Without that invariant, the ring line invariant
-fails on the trace of the table. The message model cannot show MC-2,
-because no value is used by two requests there (section 2.4). It also passes
-with that quarantine and unbounded late completions.
+failed on the trace of the table. The message model cannot show MC-2,
+because no value is used by two requests there (section 2.4). It also
+passed with that quarantine and unbounded late completions, in a one-off run
+on an edited copy that ``make model`` does not reproduce either.
 
 6.2 Shown by seeded faults
 --------------------------
