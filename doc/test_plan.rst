@@ -5,7 +5,7 @@ Sanderling-RC Test Plan
 1. Verification Environment
 ===========================
 
-The block is verified in cocotb on Verilator with assertions on. Three units
+The block is tested in cocotb on Verilator with assertions on. Three units
 have a testbench of their own (``dv/unit/regs``, ``dv/unit/sched`` and
 ``dv/unit/tracker``), and the top-level suite (``dv/test_top.py``) runs every
 test of ``dv/tests`` against ``snd_rc_top`` with the link, host, memory and
@@ -301,15 +301,14 @@ hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
 ``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 7 of the
 42 error and trigger pairs of ``snd_containment_cov``.
 
-Beyond the fixed seeds, further seeds were each run once with
-``python3 dv/test_top.py --sim`` on the revision before the fix below:
-random_errors 1001 to 1180, random_traffic 1001 to 1120 and
-reset_pulses_under_traffic 1001 to 1060. Every seed passed except
-random_errors 1008, where the poisoned-write script waited for the port's
-whole RX queue to empty while device writes stayed queued under PH credit
-stalls, although the block had taken the poisoned TLP after 232 cycles. The
-fault scripts now wait for their own TLP, and seed 1008 is one of the fixed
-seeds.
+Beyond the fixed seeds, seeds 1001 to 1180 of random_errors, 1001 to 1120 of
+random_traffic and 1001 to 1060 of reset_pulses_under_traffic were each run
+once with ``python3 dv/test_top.py --sim`` on the revision before the fix
+below. Every seed passed except random_errors 1008, where the poisoned-write
+script waited for the port's whole RX queue to empty while device writes
+stayed queued under PH credit stalls, although the block had taken the
+poisoned TLP after 232 cycles. The fault scripts now wait for their own TLP,
+and seed 1008 is one of the fixed seeds.
 
 On the revision with the registered SRAM read data, 299 further seeds between
 10000 and 39999 were each run once in the same way, outside any make target
