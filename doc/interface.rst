@@ -761,25 +761,25 @@ Offset  Name         Access  Fields (reset 0 unless given)
 -------------------
 
 The registers of port p start at 0x100 times (p + 1). They are given in the
-following table with offsets from that base.
+following table with offsets from that base, and the last column gives the
+reset value where one is defined.
 
-======  ===============  ======  ==========================================
-Offset  Name             Access  Fields
-======  ===============  ======  ==========================================
-0x00    CTRL             RW      [0] MPS (0: 128 B, 1: 256 B), [2:1] MRRS
+======  ===============  ======  ==========================================  ===============
+Offset  Name             Access  Fields                                      Reset
+======  ===============  ======  ==========================================  ===============
+0x00    CTRL             RW      [0] MPS (0: 128 B, 1: 256 B), [2:1] MRRS    0000_0004h
                                  (0: 128 B, 1: 256 B, 2 and 3: 512 B),
                                  [3] RCB (0: 64 B, 1: 128 B), [4] RO_EN,
                                  [5] IDO_EN, [6] CRS_VIS, [9:8] TRIGGER
                                  (0: ANY_UNCOR, 1: FATAL_ONLY, 2 and 3:
-                                 OFF), [10] RESP_ONES; reset 0000_0004h
+                                 OFF), [10] RESP_ONES
 0x04    BUS              RW      [7:0] secondary bus, [15:8] subordinate
                                  bus
-0x08    REQ_ID           RW      [15:0] root port ID; reset 0008h (port 0),
-                                 0010h (port 1)
-0x0C    CTO              RW      [15:0] completion timeout in us, written
-                                 values clamped to 50 to 50,000; reset
-                                 50,000
-0x10    CRS_RETRY        RW      [7:0] CRS retry count; reset 8
+0x08    REQ_ID           RW      [15:0] root port ID                         0008h (port 0),
+                                                                             0010h (port 1)
+0x0C    CTO              RW      [15:0] completion timeout in us, written    50,000
+                                 values clamped to 50 to 50,000
+0x10    CRS_RETRY        RW      [7:0] CRS retry count                       8
 0x14    STATUS           RO      [0] link up, [1] contained, [3:2] state,
                                  [4] idle, [5] release pending, [11:8]
                                  INTA to INTD
@@ -788,8 +788,8 @@ Offset  Name             Access  Fields
 0x20    ERR_MASK         RW      [13:0] 1 keeps the bit off ``irq_err``
 0x24    LOG_CTRL         RO/W1C  [0] log valid, write 1 to clear, [7:4]
                                  logged error bit
-0x28    LOG_HDR0..3      RO      logged header DW0 to DW3, at 0x28, 0x2C,
-                                 0x30 and 0x34; reset 0
+0x28    LOG_HDR0..3      RO      logged header DW0 to DW3, at 0x28, 0x2C,    0
+                                 0x30 and 0x34
 0x40    WIN0_CTRL        RW      [0] enable
 0x44    WIN0_BASE_LO     RW      [31:12] host base bits 31:12
 0x48    WIN0_BASE_HI     RW      [7:0] host base bits 39:32
@@ -798,7 +798,7 @@ Offset  Name             Access  Fields
 0x54    WIN0_OFFSET_LO   RW      [31:12] PCIe offset bits 31:12
 0x58    WIN0_OFFSET_HI   RW      [31:0] PCIe offset bits 63:32
 0x60    WIN1_*           RW      window 1, same layout at 0x60 to 0x78
-======  ===============  ======  ==========================================
+======  ===============  ======  ==========================================  ===============
 
 The C header ``sw/snd_rc_regs.h`` gives the same map to software.
 
