@@ -11,8 +11,8 @@ which is more than one layout run of the OpenROAD flow can take here, so
 runs from one configuration (``syn/pnr/config.mk``, which includes the
 synthesis configuration) and the synthesis constraints (``syn/snd_rc.sdc``).
 These give an 80 MHz clock, separate minimum and maximum delays on every
-input and output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
-corners. A logic port gets 4.0 ns of maximum delay and 0.5 ns of minimum
+input and output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C,
+with the SRAM macros at -55 C) corners. A logic port gets 4.0 ns of maximum delay and 0.5 ns of minimum
 delay. An input wired straight to a flop of its source, or through one gate,
 gets a maximum input delay of 1.5 ns, the delay of a register output and a
 wire across the die. These register inputs are listed per unit in the
@@ -20,7 +20,7 @@ configuration. They are the configuration fields and timer tick of the
 register file, the retired-write count of the posted-write path, the flush
 of the containment unit, and the request and completion headers of the
 receive checker. The make variable ``UNIT`` selects one unit. Without it,
-every unit runs, smallest first, and ``syn/pnr_check.py`` checks the
+every unit runs in the order of the table of section 3, and ``syn/pnr_check.py`` checks the
 reports.
 
 Each run takes its unit through synthesis, floorplan, placement, clock tree
@@ -33,7 +33,8 @@ Setting                         Value
 ==============================  ===========================================
 Setup margin                    0.3 ns
 Hold margin                     0.2 ns
-Extra hold margin, macro pins   0.2 ns (units with SRAM macros)
+Extra hold margin, macro pins   0.2 ns, 0.4 ns in rx (units with SRAM
+                                macros)
 Buffers the repair may insert   as many as the unit has instances
 Global routing capacity held    Metal2 50 %, Metal3 35 %, Metal4 and
                                 Metal5 20 %

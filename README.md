@@ -11,8 +11,9 @@ faulty device is contained per port without stalling the host.
 
 The specification is the Sanderling-RC Interface Specification. The
 Sanderling-RC Design Review lists the review findings and their tests. The
-protocol models, formal proofs, test plan and coverage, gate-level runs and
-unit layouts each have their own document under `doc/`.
+Sanderling-RC Protocol Models, Formal Proofs, Test Plan, Gate-Level
+Simulation and Unit Layouts give the models, the proofs, the tests and
+coverage, the gate-level runs and the layouts.
 
 ## Block diagram
 
@@ -114,17 +115,17 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Every host request of two contained ports answered at the 60-beat cap | at most 128 cycles | 121 cycles | `make test` |
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
 | Completion timeout, CTO 50 us and 64 us (4,000 and 5,120 cycles), four reads each | fires no earlier than programmed and at most one 80-cycle tick after | SLVERR 4,023 to 4,078 and 5,138 to 5,193 cycles after the MRd, R path included | `make test` |
-| Containment gate after detection | within 2 cycles | proved at the containment unit's outputs (`cont_gate`), asserted at the AXI pins in every simulation | `make formal`, `make test` |
+| Containment gate after detection | within 2 cycles | proved at the containment unit's outputs (`cont_bound`, `cont_gate`), asserted at the AXI pins in every simulation | `make formal`, `make test` |
 | Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (575 of 603 line points) | `make coverage` |
 | Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (855 of 860 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 169 of 169 | `make coverage` |
 | Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 164 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 30 killed, 2 proved, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
-| Worst setup slack after synthesis, fast corner (1.32 V, -40 C) | 0 ns or more at 12.5 ns | +4.063 ns | `make synth` |
+| Worst setup slack after synthesis, fast corner (1.32 V, cells at -40 C, SRAM macros at -55 C) | 0 ns or more at 12.5 ns | +4.063 ns | `make synth` |
 | Worst setup slack through the ports of any layout unit, slow corner | none | +2.348 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
 | Cells and area after synthesis, 40 SRAM macros included | none | 297,198 cells, 9.40 mm2 | `make synth` |
-| Synthesized netlist from X, control outputs known at the end of reset | all | 42 of 42 | `make gates` |
+| Synthesized netlist from X, watched outputs (22 control, 20 credit) known from the last reset cycle on | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
 | Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units. rx routes and meets setup but misses hold by 0.033 ns (slow) | `make pnr` |
 
@@ -177,7 +178,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). A larger hold margin at the macro pins of rx has not been tried |
 | Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits holds that port's requests, and one that leaves every tag value of its port timed out holds its non-posted requests, until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
 | Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 16 took 164 s and 155 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same host and scheduler RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
-| Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
+| Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_bound`, `cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
 | Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.348 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
