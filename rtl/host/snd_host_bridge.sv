@@ -233,10 +233,13 @@ module snd_host_bridge
   assign ar_conflict = ((ar_hit & ~ar_dest) != '0);
 
   // Owed-beat cap, a longer burst only on a port that owes nothing
+  // The sum is one bit wider than the count, because a port that owes a
+  // longest burst plus another longest burst would wrap to zero.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       ar_cap_ok[p] = (rd_owed[p] == '0) ||
-          ((rd_owed[p] + OWED_W'(ar_len_q) + 1'b1) <= OWED_W'($unsigned(OWED_BEATS_MAX)));
+          (({1'b0, rd_owed[p]} + (OWED_W + 1)'(ar_len_q) + 1'b1) <=
+           (OWED_W + 1)'($unsigned(OWED_BEATS_MAX)));
     end
   end
 

@@ -231,11 +231,10 @@ module snd_host_bridge_chk
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_owed
+    // Integer sum, so that the check does not share a wrap of the design
     assert property (@(posedge clk) disable iff (!rst_n)
       rd_alloc_valid[p] |-> (rd_owed[p] == '0) ||
-                            ((rd_owed[p] + OWED_W'(ar_len) + 1'b1) <= OWED_W'($unsigned(
-        OWED_BEATS_MAX
-    ))));
+                            ((int'(rd_owed[p]) + int'(ar_len) + 1) <= OWED_BEATS_MAX));
     assert property (@(posedge clk) disable iff (!rst_n) (rd_owed[p] > OWED_W'($unsigned(
         OWED_BEATS_MAX
     ))) |-> (bursts_q[p] == (AXI_LEN_W + 1)'(1'b1)));
