@@ -79,7 +79,9 @@ async def owed_cap_two_longest_reads(dut):
     taken = port_ars(env, 0)
     env.log.info("port 0 ARs taken at %s, MRds held %d", [entry["cycle"] for entry in taken],
                  len(completer.held))
-    bench.check.equal(len(taken), 1, "AR handshakes on port 0 while 256 beats are owed")
+    # The waiting AR may sit in the AR input register, and the short read behind
+    # it stays on the channel, so at most two handshakes and no MRd of either
+    bench.check.expect(len(taken) <= 2, f"AR handshakes on port 0 while 256 beats are owed: {len(taken)}")
     bench.check.equal(len(completer.held), 4, "MRds sent while 256 beats are owed")
 
     # The short read is answered first, then the long ones in order
@@ -181,11 +183,12 @@ async def short_burst_keeps_channel(dut):
     cpls = split_completions(env.links[0], completer.held[0], rcb=64, mps=8)
     bench.check.equal(len(cpls), 2, "completions of the two-beat read")
     env.links[0].send(cpls[0])
-    await wait_for(env, lambda: any(entry["id"] == 7 for entry in monitor.r_log), 500, "first beat on R")
+    await settle(env, 40)
 
     # A local answer arrives while the second completion is still at the device
     local = env.host.start_read(LOCAL_ADDRESS, 8, arid=9)
     await settle(env, 60)
+    bench.check.expect(local.done(), "local answer not held behind the two-beat read that waits for its second line")
     env.links[0].send(cpls[1])
     await join(env, [read, local], 2000, "both reads answered")
 

@@ -71,6 +71,7 @@ module snd_host_bridge_chk
     input logic    [NUM_PORTS-1:0]             beat_valid,
     input rbeat_t  [NUM_PORTS-1:0]             beat,
     input logic    [NUM_PORTS-1:0]             beat_take,
+    input logic                                r_load_any,
     input logic    [NUM_PORTS-1:0]             rt_empty,
 
     // Local answers and W path queues
@@ -213,6 +214,31 @@ module snd_host_bridge_chk
         cut[p]
     ) |-> (r_kind != RK_DATA));
   end
+
+  // ===========================================================================
+  // Short bursts keep R
+  // ===========================================================================
+  logic                 pair_open_q;
+  logic [NUM_PORTS-1:0] pair_port_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_open_q <= 1'b0;
+      pair_port_q <= '0;
+    end else if (r_load_any) begin
+      pair_open_q <= 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (beat_take[p] && beat[p].short_burst && !beat[p].last) begin
+          pair_open_q <= 1'b1;
+          pair_port_q <= NUM_PORTS'(1) << p;
+        end
+      end
+    end
+  end
+
+  a_short_burst_keeps_r :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pair_open_q && r_load_any |-> ((beat_take & pair_port_q) != '0));
 
   // ===========================================================================
   // Owed-beat cap
@@ -484,6 +510,7 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .beat_valid(beat_valid),
     .beat(beat),
     .beat_take(beat_take),
+    .r_load_any(u_resp.grant_any),
     .rt_empty(rd_empty),
     .lrd_alloc_valid(lrd_alloc_valid),
     .lrd_ready(lrd_ready),

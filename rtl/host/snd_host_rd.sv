@@ -239,6 +239,9 @@ module snd_host_rd
   logic                   r_cont;
   logic                   r_rel_hit;
   logic                   r_seen;
+  logic [RING_LINE_W-1:0] r_pair_line;
+  logic                   r_pair_seen;
+  logic                   r_pair_wait;
   cst_e                   r_st;
   logic [BURST_OFF_W-1:0] r_next;
   logic                   r_line_change;
@@ -307,7 +310,15 @@ module snd_host_rd
     end
   end
 
-  assign beat_valid = r_has && (r_cont || (r_seen && (r_st != ST_CRS)));
+  // A two-beat burst that spans two lines starts only once both are seen,
+  // because it keeps R from its first beat to RLAST.
+  assign r_pair_line = head_first_line_q + 1'b1;
+  assign r_pair_seen = line_valid_q[r_pair_line[LINE_W-1:0]] ||
+                       (rel_valid && !cut && ((r_pair_line - rel_line) < RING_LINE_W'(rel_lines)));
+  assign r_pair_wait = (head_len_q == AXI_LEN_W'(1'b1)) && (r_beat_q == '0) &&
+                       (head_lines_q == 8'd2) && !r_pair_seen;
+
+  assign beat_valid = r_has && (r_cont || (r_seen && (r_st != ST_CRS) && !r_pair_wait));
 
   always_comb begin
     logic [BURST_OFF_W-1:0] step;
