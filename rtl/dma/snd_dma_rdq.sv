@@ -62,6 +62,9 @@ module snd_dma_rdq
   localparam int RING_IDX_W = $clog2(RING);
   localparam int RING_PTR_W = RING_IDX_W + 1;
 
+  // A read may end exactly at 2^40, so end addresses carry one more bit
+  localparam int DW_END_W = DW_ADDR_W + 1;
+
   typedef enum logic [1:0] {
     PLAN_IDLE   = 2'd0,
     PLAN_SEND   = 2'd1,
@@ -190,9 +193,9 @@ module snd_dma_rdq
   // ===========================================================================
   logic                  walk_busy;
   logic [ DW_ADDR_W-1:3] walk_addr;
-  logic [ DW_ADDR_W-1:0] walk_end;
-  logic [ DW_ADDR_W-1:0] region_next;
-  logic [ DW_ADDR_W-1:0] region_end;
+  logic [  DW_END_W-1:0] walk_end;
+  logic [  DW_END_W-1:0] region_next;
+  logic [  DW_END_W-1:0] region_end;
   logic [           6:3] region_tail;
   logic [RING_IDX_W-1:0] walk_idx;
   logic                  walk_plain;
@@ -204,7 +207,7 @@ module snd_dma_rdq
   assign walk_skip   = !walk_busy && (walk_ptr != alloc_ptr) && !walk_plain;
   assign walk_start  = !walk_busy && (walk_ptr != alloc_ptr) && walk_plain && (met[walk_idx] || gate);
 
-  assign region_next = {walk_addr[DW_ADDR_W-1:REGION_DW_W] + 1'b1, REGION_DW_W'(0)};
+  assign region_next = {{1'b0, walk_addr[DW_ADDR_W-1:REGION_DW_W]} + 1'b1, REGION_DW_W'(0)};
   assign region_end  = (region_next < walk_end) ? region_next : walk_end;
   assign region_tail = 4'((region_end[6:0] - 7'd1) >> 3);
 
@@ -231,7 +234,7 @@ module snd_dma_rdq
       end else if (walk_start) begin
         walk_busy <= 1'b1;
         walk_addr <= ring[walk_idx].addr[DW_ADDR_W-1:3];
-        walk_end  <= ring[walk_idx].addr + DW_ADDR_W'(ring[walk_idx].dws);
+        walk_end  <= DW_END_W'(ring[walk_idx].addr) + DW_END_W'(ring[walk_idx].dws);
       end else if (slot_take) begin
         walk_addr <= region_end[DW_ADDR_W-1:3];
         if (region_end == walk_end) begin
@@ -254,7 +257,7 @@ module snd_dma_rdq
   logic                            plan_zero;
   logic        [   RING_IDX_W-1:0] head;
   logic        [    DW_ADDR_W-1:0] plan_addr;
-  logic        [    DW_ADDR_W-1:0] plan_end;
+  logic        [     DW_END_W-1:0] plan_end;
   logic        [         BC_W-1:0] plan_bc;
   logic        [              6:0] plan_lower;
   logic        [SLOT_PTR_BITS-1:0] plan_slot;
@@ -263,8 +266,8 @@ module snd_dma_rdq
   logic                            plan_load;
   logic                            plan_release;
 
-  logic        [    DW_ADDR_W-1:0] mps_end;
-  logic        [    DW_ADDR_W-1:0] cpl_end;
+  logic        [     DW_END_W-1:0] mps_end;
+  logic        [     DW_END_W-1:0] cpl_end;
   logic                            cpl_last;
   logic        [     CPL_DW_W-1:0] cpl_dws;
   logic        [              7:0] cpl_span;
@@ -273,7 +276,7 @@ module snd_dma_rdq
   logic        [    SLOT_BITS-1:0] slot_next;
   logic                            data_in;
   logic                            data_bad;
-  logic        [    DW_ADDR_W-1:0] drain_next;
+  logic        [     DW_END_W-1:0] drain_next;
 
   assign head = plan_ptr[RING_IDX_W-1:0];
   assign plan_load = (plan_state == PLAN_IDLE) && (plan_ptr != alloc_ptr) &&
@@ -282,7 +285,7 @@ module snd_dma_rdq
 
   // End at the last RCB boundary within MPS, or at the request end
   always_comb begin
-    mps_end = plan_addr + ((mps == MPS_256) ? DW_ADDR_W'(64) : DW_ADDR_W'(32));
+    mps_end = DW_END_W'(plan_addr) + ((mps == MPS_256) ? DW_END_W'(64) : DW_END_W'(32));
     if (rcb == RCB_128) begin
       mps_end[4:0] = '0;
     end else begin
@@ -292,7 +295,7 @@ module snd_dma_rdq
 
   assign cpl_last = !(mps_end < plan_end);
   assign cpl_end = cpl_last ? plan_end : mps_end;
-  assign cpl_dws = CPL_DW_W'(cpl_end - plan_addr);
+  assign cpl_dws = CPL_DW_W'(cpl_end - DW_END_W'(plan_addr));
   assign cpl_span = 8'(plan_addr[REGION_DW_W-1:0]) + 8'(cpl_dws) - 8'd1;
   assign cpl_cross = cpl_span[REGION_DW_W];
   assign cpl_region_end = cpl_last || (cpl_end[REGION_DW_W-1:0] == '0);
@@ -300,7 +303,7 @@ module snd_dma_rdq
   assign data_in = slot_done[plan_slot[SLOT_BITS-1:0]] && (!cpl_cross || slot_done[slot_next]);
   assign data_bad = slot_error[plan_slot[SLOT_BITS-1:0]] || (cpl_cross && slot_error[slot_next]);
   assign free_count = 2'(cpl_cross) + 2'(cpl_region_end);
-  assign drain_next = {plan_addr[DW_ADDR_W-1:REGION_DW_W] + 1'b1, REGION_DW_W'(0)};
+  assign drain_next = {{1'b0, plan_addr[DW_ADDR_W-1:REGION_DW_W]} + 1'b1, REGION_DW_W'(0)};
 
   // A drained slot is released only once the engine has released every
   // earlier slot of the port, which keeps the free pointer in order.
@@ -387,7 +390,7 @@ module snd_dma_rdq
             plan_locked <= ring[head].locked;
             plan_zero   <= ring[head].zero;
             plan_addr   <= ring[head].addr;
-            plan_end    <= ring[head].addr + DW_ADDR_W'(ring[head].dws);
+            plan_end    <= DW_END_W'(ring[head].addr) + DW_END_W'(ring[head].dws);
             plan_abort  <= 1'b0;
             plan_status <= CPL_SC;
             if (ring[head].unsup) begin
@@ -414,7 +417,7 @@ module snd_dma_rdq
             plan_state <= PLAN_DRAIN;
             plan_abort <= 1'b1;
           end else if (cpl_grant) begin
-            plan_addr  <= cpl_end;
+            plan_addr  <= cpl_end[DW_ADDR_W-1:0];
             plan_bc    <= plan_bc + BC_W'(plan_lower[1:0]) - {4'd0, cpl_dws, 2'b00};
             plan_lower <= {cpl_end[4:0], 2'b00};
             plan_slot  <= plan_slot + SLOT_PTR_BITS'(free_count);
@@ -427,7 +430,7 @@ module snd_dma_rdq
         PLAN_DRAIN: begin
           if (drain_free) begin
             plan_slot <= plan_slot + 1'b1;
-            plan_addr <= drain_next;
+            plan_addr <= drain_next[DW_ADDR_W-1:0];
             if (!(drain_next < plan_end)) begin
               plan_state  <= (plan_abort && !gate) ? PLAN_SINGLE : PLAN_IDLE;
               plan_status <= CPL_CA;

@@ -47,6 +47,8 @@ module snd_us_dma_chk
     input logic [NUM_PORTS-1:0][3:0] intx,
 
     // Port streams
+    input logic [NUM_PORTS-1:0]                 port_mps,
+    input logic [NUM_PORTS-1:0]                 port_rcb,
     input logic [NUM_PORTS-1:0]                 gate,
     input logic [NUM_PORTS-1:0]                 flush,
     input logic [NUM_PORTS-1:0]                 post_valid,
@@ -421,10 +423,43 @@ module snd_us_dma_chk
       np_free[p] |-> cpl_valid[p] && cpl_ready[p] && cpl_eop[p]
     );
 
+    // Completion size and end against MPS and RCB
+    logic [         9:0] cpl_length;
+    logic [         6:0] cpl_lower;
+    logic [        11:0] cpl_count;
+    logic                cpl_has_data;
+    logic                cpl_success;
+    logic [RD_LEN_W-1:0] cpl_dws;
+    logic [RD_LEN_W-1:0] cpl_mps_dws;
+    logic [RD_LEN_W-1:0] cpl_rcb_dws;
+    logic [RD_LEN_W-1:0] cpl_room_dws;
+    logic [    BC_W-1:0] cpl_remaining;
+    logic                cpl_request_end;
+
+    assign cpl_length      = hdr_length(cpl_hdr[p]);
+    assign cpl_lower       = hdr_cpl_lower_addr(cpl_hdr[p]);
+    assign cpl_count       = hdr_cpl_byte_count(cpl_hdr[p]);
+    assign cpl_has_data    = hdr_has_data(cpl_hdr[p]);
+    assign cpl_success     = hdr_cpl_status(cpl_hdr[p]) == CPL_SC;
+
+    assign cpl_dws         = (cpl_length == '0) ? RD_LEN_W'(1024) : RD_LEN_W'(cpl_length);
+    assign cpl_mps_dws     = (port_mps[p] == MPS_256) ? RD_LEN_W'(64) : RD_LEN_W'(32);
+    assign cpl_rcb_dws     = (port_rcb[p] == RCB_128) ? RD_LEN_W'(32) : RD_LEN_W'(16);
+    assign cpl_room_dws    = cpl_mps_dws - (RD_LEN_W'(cpl_lower[6:2]) & (cpl_rcb_dws - 1'b1));
+    assign cpl_remaining   = (cpl_count == '0) ? BC_W'(4096) : BC_W'(cpl_count);
+
+    // The last completion of a request holds every remaining byte
+    assign cpl_request_end = (cpl_remaining + BC_W'(cpl_lower[1:0])) <= {cpl_dws, 2'b00};
+
+    // A length field of 0 is 1024 DWs, and a completion without data carries 0
     a_cpl_length :
-    assert property (@(posedge clk) disable iff (!rst_n) cpl_valid[p] && cpl_sop[p] |-> hdr_length(
-        cpl_hdr[p]
-    ) <= 10'd64);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid[p] && cpl_sop[p] |-> cpl_has_data ? (cpl_dws <= cpl_mps_dws) : (cpl_length == '0));
+
+    a_cpl_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid[p] && cpl_sop[p] && cpl_has_data && cpl_success |->
+        (cpl_dws <= cpl_room_dws) && (cpl_request_end || (cpl_dws == cpl_room_dws)));
 
     // =========================================================================
     // FIFOs
@@ -683,6 +718,8 @@ bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
     .msi_offset        (msi_offset),
     .msi_data          (msi_data),
     .intx              (intx),
+    .port_mps          ({g_read[1].u_rdq.mps, g_read[0].u_rdq.mps}),
+    .port_rcb          ({g_read[1].u_rdq.rcb, g_read[0].u_rdq.rcb}),
     .gate              (gate),
     .flush             (flush),
     .post_valid        (post_valid),
