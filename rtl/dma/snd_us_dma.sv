@@ -447,7 +447,10 @@ module snd_us_dma
     end
 
     assign idle[p]    = post_idle[p] && rdq_idle[p] && !engine_busy[p] && out_idle[p];
-    assign drained[p] = idle[p];
+
+    // A request offered by the receive checker lands in its queue only at the
+    // end of the cycle, so the drain cannot end while one is offered.
+    assign drained[p] = idle[p] && !np_valid[p] && !post_valid[p];
   end
 
 endmodule
