@@ -4,6 +4,7 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import RisingEdge
 from cocotbext.pcie.core.tlp import TlpType
 
 from model import config as cfg
@@ -11,12 +12,13 @@ from tb.common import now
 from tb.env import ECAM_HOST, Env
 
 from .cont_support import HeldCompleter, detach_scoreboard, fill_region, join, settle, split_completions
-from .err_support import DECERR, SLVERR, ctrl_value, wait_for
+from .err_support import DECERR, SLVERR, PinMonitor, ctrl_value, wait_for
 
 SEEDS = {
     "owed_cap_two_longest_reads": [1],
     "write_data_after_relink": [1],
     "short_burst_keeps_channel": [1],
+    "host_stall_after_timeout_lowered": [1],
 }
 
 LOCAL_ADDRESS = 0x30_0000_0000
@@ -203,3 +205,48 @@ async def short_burst_keeps_channel(dut):
         bench.check.equal(bytes(read.result().data), data, "data of the two-beat read")
         bench.check.equal(int(local.result().resp), DECERR, "response of the local read")
     env.checker.final(minimum_checks=3)
+
+
+# =============================================================================
+# Timeout period lowered below the time already waited
+# =============================================================================
+@cocotb.test()
+async def host_stall_after_timeout_lowered(dut):
+    """W held for 100 ticks under a 1 ms period, then CTO set to 50 us: host stall at the next tick."""
+    bench = Bench(dut)
+    env = bench.env
+    pins = PinMonitor(env)
+    link = env.links[0]
+    link.set_credits(ph=1, pd=8)
+    link.credit_delay = (1 << 24, 1 << 24)
+    await env.reset()
+    await env.program(ctrl=(ctrl_value(cfg.TRIG_FATAL_ONLY), ctrl_value(cfg.TRIG_OFF)), cto=1000)
+    await env.wait_normal(ports=(0, 1))
+    waits = []
+
+    async def w_waits():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axi_wvalid.value) and not int(dut.s_axi_wready.value):
+                waits.append(now())
+
+    cocotb.start_soon(w_waits())
+    data = bytes(env.rng.getrandbits(8) for _ in range(2048))
+    write = env.host.start_write(env.host_address(0, 0, 0x8000), data, awid=1)
+    await wait_for(env, lambda: len(waits) >= 100 * 80, 20000, "W held for 100 ticks")
+    bench.check.equal(pins.irq_after(0), None, "no host stall within 100 ticks of a 1000-tick period")
+
+    # 50 us is below the 100 ticks already waited
+    lowered = now()
+    await env.write_reg(cfg.port_base(0) + cfg.CTO, 50)
+    found = await wait_for(env, lambda: pins.irq_after(lowered) is not None, 2000, "irq_err after CTO lowered")
+    if found:
+        seen = pins.irq_after(lowered)
+        bench.check.expect(seen - lowered <= 3 * 80, f"host stall {seen - lowered} cycles after CTO was lowered")
+    status = await env.read_reg(cfg.port_base(0) + cfg.ERR_STATUS)
+    bench.check.equal(status, 1 << cfg.ERR_HOST_STALL, "port 0 ERR_STATUS: host stall only")
+    env.model.port_normal[0] = False
+    await join(env, [write], 20000, "the held write answered")
+    if write.done():
+        bench.check.equal(int(write.result().resp), SLVERR, "the held write answered with the contained response")
+    env.checker.final(minimum_checks=4)

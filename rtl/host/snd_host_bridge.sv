@@ -361,18 +361,32 @@ module snd_host_bridge
   // ===========================================================================
   // AR and AW restart with each new head. W time adds up over one burst and
   // is not restarted by progress, so a slowly returning P queue still trips.
+  // A count that reaches or passes the period fires once and parks at all
+  // ones, above any period, so a period lowered mid-wait fires at the next
+  // tick and a raised one never fires the same wait again.
+  localparam logic [CTO_W-1:0] TICKS_FIRED = '1;
+
   logic [NUM_PORTS-1:0][CTO_W-1:0] ar_ticks_q;
   logic [NUM_PORTS-1:0][CTO_W-1:0] aw_ticks_q;
   logic [NUM_PORTS-1:0][CTO_W-1:0] w_ticks_q;
+  logic [NUM_PORTS-1:0]            ar_due;
+  logic [NUM_PORTS-1:0]            aw_due;
+  logic [NUM_PORTS-1:0]            w_due;
+  logic [NUM_PORTS-1:0]            ar_fire;
+  logic [NUM_PORTS-1:0]            aw_fire;
+  logic [NUM_PORTS-1:0]            w_fire;
   logic [NUM_PORTS-1:0]            stall_fire;
   logic [NUM_PORTS-1:0]            stall_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      stall_fire[p] = cfg.tick &&
-                      ((ar_stall[p] && ((ar_ticks_q[p] + 1'b1) == port_cfg[p].cto_us)) ||
-                       (aw_stall[p] && ((aw_ticks_q[p] + 1'b1) == port_cfg[p].cto_us)) ||
-                       (w_held[p] && ((w_ticks_q[p] + 1'b1) == port_cfg[p].cto_us)));
+      ar_due[p]     = ({1'b0, ar_ticks_q[p]} + 1'b1) >= {1'b0, port_cfg[p].cto_us};
+      aw_due[p]     = ({1'b0, aw_ticks_q[p]} + 1'b1) >= {1'b0, port_cfg[p].cto_us};
+      w_due[p]      = ({1'b0, w_ticks_q[p]} + 1'b1) >= {1'b0, port_cfg[p].cto_us};
+      ar_fire[p]    = cfg.tick && ar_stall[p] && ar_due[p] && (ar_ticks_q[p] != TICKS_FIRED);
+      aw_fire[p]    = cfg.tick && aw_stall[p] && aw_due[p] && (aw_ticks_q[p] != TICKS_FIRED);
+      w_fire[p]     = cfg.tick && w_held[p] && w_due[p] && (w_ticks_q[p] != TICKS_FIRED);
+      stall_fire[p] = ar_fire[p] || aw_fire[p] || w_fire[p];
     end
   end
 
@@ -386,17 +400,23 @@ module snd_host_bridge
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (!ar_valid_q || ar_accept) begin
           ar_ticks_q[p] <= '0;
-        end else if (cfg.tick && ar_stall[p] && (ar_ticks_q[p] != port_cfg[p].cto_us)) begin
+        end else if (ar_fire[p]) begin
+          ar_ticks_q[p] <= TICKS_FIRED;
+        end else if (cfg.tick && ar_stall[p] && !ar_due[p]) begin
           ar_ticks_q[p] <= ar_ticks_q[p] + 1'b1;
         end
         if (!aw_valid_q || aw_accept) begin
           aw_ticks_q[p] <= '0;
-        end else if (cfg.tick && aw_stall[p] && (aw_ticks_q[p] != port_cfg[p].cto_us)) begin
+        end else if (aw_fire[p]) begin
+          aw_ticks_q[p] <= TICKS_FIRED;
+        end else if (cfg.tick && aw_stall[p] && !aw_due[p]) begin
           aw_ticks_q[p] <= aw_ticks_q[p] + 1'b1;
         end
         if (w_burst_end) begin
           w_ticks_q[p] <= '0;
-        end else if (cfg.tick && w_held[p] && (w_ticks_q[p] != port_cfg[p].cto_us)) begin
+        end else if (w_fire[p]) begin
+          w_ticks_q[p] <= TICKS_FIRED;
+        end else if (cfg.tick && w_held[p] && !w_due[p]) begin
           w_ticks_q[p] <= w_ticks_q[p] + 1'b1;
         end
       end
