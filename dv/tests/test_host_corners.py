@@ -12,7 +12,7 @@ from tb.common import now
 from tb.env import ECAM_HOST, Env
 
 from .cont_support import HeldCompleter, detach_scoreboard, fill_region, join, settle, split_completions
-from .err_support import DECERR, SLVERR, PinMonitor, ctrl_value, wait_for
+from .err_support import DECERR, OKAY, SLVERR, PinMonitor, ctrl_value, wait_for
 
 SEEDS = {
     "owed_cap_two_longest_reads": [1],
@@ -121,7 +121,7 @@ async def owed_cap_two_longest_reads(dut):
 # =============================================================================
 @cocotb.test()
 async def write_data_after_relink(dut):
-    """AW taken before a link down, W after the port is up again: answered SLVERR and never sent."""
+    """AW taken before a link down, W after the relink: SLVERR and never sent; writes on the new link go out once."""
     bench = Bench(dut)
     env = bench.env
     await bench.start(ctrl=(ctrl_value(cfg.TRIG_OFF), ctrl_value(cfg.TRIG_OFF)))
@@ -164,7 +164,25 @@ async def write_data_after_relink(dut):
     for record in late:
         env.log.info("TLP after relink at cycle %d: %s", record.sop_cycle, record.tlp)
     bench.check.equal(len(late), 0, f"writes of the cut requests sent on the new link after cycle {relinked}")
-    env.checker.final(minimum_checks=3)
+
+    # Writes taken on the new link are sent once each and answered OKAY
+    sent_before = len(link.tx_log)
+    fresh_payload = bytes(range(0x90, 0xD0))
+    fresh_config = env.host.start_write(ECAM_HOST | (1 << 20) | 0x3C, bytes([0xA5, 0, 0, 0]), awid=4, size=2)
+    fresh_memory = env.host.start_write(env.host_address(0, 0, 0x3000), fresh_payload, awid=3)
+    await join(env, [fresh_config, fresh_memory], 3000, "both writes on the new link answered")
+    await settle(env, 300)
+    if fresh_config.done() and fresh_memory.done():
+        bench.check.equal(int(fresh_config.result().resp), OKAY, "B of the configuration write on the new link")
+        bench.check.equal(int(fresh_memory.result().resp), OKAY, "B of the memory write on the new link")
+    fresh = link.tx_log[sent_before:]
+    configs = [record.tlp for record in fresh if record.tlp.fmt_type == TlpType.CFG_WRITE_0]
+    memories = [record.tlp for record in fresh if record.tlp.fmt_type in (TlpType.MEM_WRITE, TlpType.MEM_WRITE_64)]
+    bench.check.equal([bytes(tlp.get_data()) for tlp in configs], [bytes([0xA5, 0, 0, 0])],
+                      "CfgWr0 data sent on the new link")
+    bench.check.equal([(tlp.address, bytes(tlp.get_data())) for tlp in memories],
+                      [(env.pcie_address(0, 0, 0x3000), fresh_payload)], "MemWr sent on the new link")
+    env.checker.final(minimum_checks=7)
 
 
 # =============================================================================

@@ -105,6 +105,7 @@ module snd_host_bridge
   logic    [ NUM_PORTS-1:0][  WQ_IDX_W-1:0] wq_alloc_idx;
   logic    [ NUM_PORTS-1:0]                 wq_id_hit;
   logic    [ NUM_PORTS-1:0]                 wq_empty;
+  logic    [ NUM_PORTS-1:0][  WQ_DEPTH-1:0] wq_cont;
   logic    [ NUM_PORTS-1:0]                 wq_np_valid;
   np_req_t [ NUM_PORTS-1:0]                 wq_np_req;
   logic    [ NUM_PORTS-1:0]                 wq_np_grant;
@@ -518,6 +519,7 @@ module snd_host_bridge
         .b_id         (b_head_id[p]),
         .b_resp       (b_head_resp[p]),
         .b_take       (b_take[p]),
+        .contained    (wq_cont[p]),
         .empty        (wq_empty[p])
     );
 
@@ -575,6 +577,7 @@ module snd_host_bridge
       .rst_n        (rst_n),
       .mps          (mps),
       .usable       (usable),
+      .contained    (wq_cont),
       .req_id       (req_id),
       .cmd_valid    (wcmd_valid),
       .cmd          (wcmd),

@@ -52,6 +52,7 @@ module snd_host_bridge_chk
     input logic [NUM_PORTS-1:0][RING_LINE_W:0] ring_used,
     input logic [NUM_PORTS-1:0]                wq_alloc_valid,
     input logic [NUM_PORTS-1:0]                wq_alloc_ready,
+    input logic [NUM_PORTS-1:0][ WQ_IDX_W-1:0] wq_alloc_idx,
     input logic [NUM_PORTS-1:0]                cfgwr_push,
     input logic [NUM_PORTS-1:0]                cfgwr_room,
     input logic [NUM_PORTS-1:0][   WQ_IDX_W:0] cfgwr_count,
@@ -97,7 +98,32 @@ module snd_host_bridge_chk
     input logic                                 p_sop,
     input logic                                 p_eop,
     input logic [ TLP_HDR_W-1:0]                p_hdr,
-    input logic [TLP_KEEP_W-1:0]                p_keep
+    input logic [TLP_KEEP_W-1:0]                p_keep,
+
+    // Write entries, W path and CfgWr issue
+    input logic [NUM_PORTS-1:0][WQ_DEPTH-1:0] wq_cont,
+    input logic [NUM_PORTS-1:0]               wq_b_valid,
+    input logic [NUM_PORTS-1:0][         1:0] wq_b_resp,
+    input logic [NUM_PORTS-1:0]               wq_b_take,
+    input logic [NUM_PORTS-1:0]               wq_np_grant,
+    input logic [NUM_PORTS-1:0][RT_IDX_W-1:0] wq_np_entry,
+    input logic [NUM_PORTS-1:0]               wq_rel,
+    input logic [NUM_PORTS-1:0][RT_IDX_W-1:0] wq_rel_entry,
+    input logic [NUM_PORTS-1:0]               cfg_pop,
+    input logic [NUM_PORTS-1:0][WQ_IDX_W-1:0] cfg_pop_idx,
+    input logic                               fdesc_port,
+    input logic [ WQ_IDX_W-1:0]               fdesc_idx,
+    input logic                               sdesc_pop,
+    input logic                               sdesc_port,
+    input logic [ WQ_IDX_W-1:0]               sdesc_idx,
+    input logic                               send_load,
+    input logic                               cfgwr_push_any,
+    input logic                               cfgwr_port,
+    input logic [ WQ_IDX_W-1:0]               cfgwr_idx,
+    input logic                               o_busy,
+    input logic                               o_last,
+    input logic                               o_port,
+    input logic [ WQ_IDX_W-1:0]               o_idx
 );
 
   localparam int IDS = 1 << HOST_ID_W;
@@ -297,6 +323,126 @@ module snd_host_bridge_chk
   end
 
   // ===========================================================================
+  // Write entries met by containment
+  // ===========================================================================
+  // Each entry keeps whether containment met it, how many of its descriptors
+  // wait before the sender, whether its CfgWr waits in the issue queue, and
+  // whether a CfgWr of it is at the device. A contained entry is never sent,
+  // and a slot is freed only once nothing of its entry is left, so no later
+  // report can reach a new entry in the same slot.
+  localparam int DESC_CNT_W = $clog2(WDESC_DEPTH) + 1;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wcont
+    logic [  WQ_IDX_W-1:0] tail;
+    logic [  WQ_IDX_W-1:0] head_q;
+    logic [  WQ_DEPTH-1:0] live;
+    logic [  WQ_DEPTH-1:0] met_cut;
+    logic [  WQ_DEPTH-1:0] queued;
+    logic [  WQ_DEPTH-1:0] at_device;
+    logic [DESC_CNT_W-1:0] descs          [WQ_DEPTH];
+    logic                  desc_in;
+    logic                  desc_out;
+    logic                  cfg_in;
+    logic                  last_in_sender;
+    logic [  WQ_IDX_W-1:0] grant_entry;
+    logic [  WQ_IDX_W-1:0] rel_entry;
+    logic [           1:0] contained;
+
+    assign tail           = b_wr_q[p];
+    assign desc_in        = desc_push && (fdesc_port == p[0]);
+    assign desc_out       = sdesc_pop && (sdesc_port == p[0]);
+    assign cfg_in         = cfgwr_push_any && (cfgwr_port == p[0]);
+    assign last_in_sender = o_busy && o_last && (o_port == p[0]) && (o_idx == head_q);
+    assign grant_entry    = wq_np_entry[p][WQ_IDX_W-1:0];
+    assign rel_entry      = wq_rel_entry[p][WQ_IDX_W-1:0];
+    assign contained      = resp_ones[p] ? AXI_OKAY : AXI_SLVERR;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_q    <= '0;
+        live      <= '0;
+        met_cut   <= '0;
+        queued    <= '0;
+        at_device <= '0;
+        for (int i = 0; i < WQ_DEPTH; i++) begin
+          descs[i] <= '0;
+        end
+      end else begin
+        if (cut[p]) begin
+          met_cut   <= met_cut | live;
+          at_device <= '0;
+        end else begin
+          if (wq_rel[p]) begin
+            at_device[rel_entry] <= 1'b0;
+          end
+          if (wq_np_grant[p]) begin
+            at_device[grant_entry] <= 1'b1;
+          end
+        end
+        if (cfg_in) begin
+          queued[cfgwr_idx] <= 1'b1;
+        end
+        if (cfg_pop[p]) begin
+          queued[cfg_pop_idx[p]] <= 1'b0;
+        end
+        for (int i = 0; i < WQ_DEPTH; i++) begin
+          descs[i] <= descs[i] + DESC_CNT_W'(desc_in && (fdesc_idx == WQ_IDX_W'($unsigned(i)))) -
+              DESC_CNT_W'(desc_out && (sdesc_idx == WQ_IDX_W'($unsigned(i))));
+        end
+        if (wq_b_take[p]) begin
+          live[head_q] <= 1'b0;
+          head_q       <= head_q + 1'b1;
+        end
+        if (wq_alloc_valid[p]) begin
+          live[tail]    <= 1'b1;
+          met_cut[tail] <= 1'b0;
+        end
+      end
+    end
+
+    // Slots taken in order and free of any earlier entry's work
+    a_wq_alloc_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wq_alloc_valid[p] |-> (wq_alloc_idx[p] == tail) && !live[tail] && (descs[tail] == '0) &&
+                            !queued[tail] && !at_device[tail]);
+
+    // A CfgWr at the device ends with the flush in the first cut cycle, so
+    // its entry may be answered in that cycle
+    a_wq_free_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wq_b_take[p] |-> live[head_q] && (descs[head_q] == '0) && !queued[head_q] &&
+                       (!at_device[head_q] || cut[p]) && !last_in_sender);
+
+    // Work of the W path always names a live entry
+    a_wq_desc_live :
+    assert property (@(posedge clk) disable iff (!rst_n) desc_out |-> live[sdesc_idx]);
+
+    a_wq_mark :
+    assert property (@(posedge clk) disable iff (!rst_n) (live & (wq_cont[p] ^ met_cut)) == '0);
+
+    // Nothing of a contained entry goes out, on the old link or a new one
+    a_wq_no_send_contained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      send_load && (sdesc_port == p[0]) |-> !cut[p] && !met_cut[sdesc_idx]);
+
+    a_wq_no_cfgwr_queued_contained :
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_in |-> !cut[p] && !met_cut[cfgwr_idx]);
+
+    a_wq_no_cfgwr_issued_contained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wq_np_grant[p] |-> !cut[p] && live[grant_entry] && !met_cut[grant_entry]);
+
+    // A release reaches only the entry whose CfgWr is at the device
+    a_wq_rel_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wq_rel[p] && !cut[p] |-> at_device[rel_entry] && live[rel_entry] && !met_cut[rel_entry]);
+
+    a_wq_b_contained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wq_b_valid[p] && (met_cut[head_q] || cut[p]) |-> (wq_b_resp[p] == contained));
+  end
+
+  // ===========================================================================
   // An ID is outstanding to one destination only
   // ===========================================================================
   logic [AXI_LEN_W:0] rd_ids [IDS];
@@ -493,6 +639,7 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     }),
     .wq_alloc_valid(wq_alloc_valid),
     .wq_alloc_ready(wq_alloc_ready),
+    .wq_alloc_idx(wq_alloc_idx),
     .cfgwr_push({g_port[1].u_wq.cfgwr_valid, g_port[0].u_wq.cfgwr_valid}),
     .cfgwr_room(cfgwr_ready),
     .cfgwr_count({g_port[1].u_wq.u_cfg_fifo.count, g_port[0].u_wq.u_cfg_fifo.count}),
@@ -532,5 +679,28 @@ bind snd_host_bridge snd_host_bridge_chk u_chk (
     .p_sop(p_sop),
     .p_eop(p_eop),
     .p_hdr(p_hdr),
-    .p_keep(p_keep)
+    .p_keep(p_keep),
+    .wq_cont(wq_cont),
+    .wq_b_valid(b_head_valid),
+    .wq_b_resp(b_head_resp),
+    .wq_b_take(b_take),
+    .wq_np_grant(wq_np_grant),
+    .wq_np_entry({wq_np_req[1].entry, wq_np_req[0].entry}),
+    .wq_rel({g_port[1].rel_write, g_port[0].rel_write}),
+    .wq_rel_entry({g_port[1].u_wq.rel_entry, g_port[0].u_wq.rel_entry}),
+    .cfg_pop({g_port[1].u_wq.cfg_fifo_pop, g_port[0].u_wq.cfg_fifo_pop}),
+    .cfg_pop_idx({g_port[1].u_wq.cfg_fifo_idx, g_port[0].u_wq.cfg_fifo_idx}),
+    .fdesc_port(u_wr.fdesc.port),
+    .fdesc_idx(u_wr.fdesc.idx),
+    .sdesc_pop(u_wr.sdesc_pop),
+    .sdesc_port(u_wr.sdesc.port),
+    .sdesc_idx(u_wr.sdesc.idx),
+    .send_load(u_wr.u_wsend.load_first),
+    .cfgwr_push_any(cfgwr_valid),
+    .cfgwr_port(cfgwr_port),
+    .cfgwr_idx(cfgwr_idx),
+    .o_busy(u_wr.u_wsend.o_valid_q),
+    .o_last(u_wr.u_wsend.o_last_q),
+    .o_port(u_wr.u_wsend.o_port_q),
+    .o_idx(u_wr.u_wsend.o_idx_q)
 );

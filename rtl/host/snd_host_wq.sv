@@ -58,7 +58,9 @@ module snd_host_wq
     output logic [          1:0] b_resp,
     input  logic                 b_take,
 
-    output logic empty
+    // Sticky contained marks, read by the W path at send time
+    output logic [WQ_DEPTH-1:0] contained,
+    output logic                empty
 );
 
   localparam int PTR_W = WQ_IDX_W + 1;
@@ -76,6 +78,7 @@ module snd_host_wq
   logic [ WQ_DEPTH-1:0] wq_done;
   logic [ WQ_DEPTH-1:0] wq_wdone;
   logic [ WQ_DEPTH-1:0] wq_cont;
+  logic [ WQ_DEPTH-1:0] wq_passed;
   logic [ WQ_DEPTH-1:0] wq_live;
 
   logic [    PTR_W-1:0] count;
@@ -90,6 +93,7 @@ module snd_host_wq
   assign alloc_idx   = tail_q[WQ_IDX_W-1:0];
   assign alloc_fire  = alloc_valid && alloc_ready;
   assign h           = head_q[WQ_IDX_W-1:0];
+  assign contained   = wq_cont;
 
   always_comb begin
     for (int i = 0; i < WQ_DEPTH; i++) begin
@@ -122,6 +126,7 @@ module snd_host_wq
   // ===========================================================================
   // CfgWr issue, first sends in order, then CRS retries of the head
   // ===========================================================================
+  logic                   cfg_fifo_head;
   logic                   cfg_fifo_valid;
   logic [   WQ_IDX_W-1:0] cfg_fifo_idx;
   logic                   cfg_fifo_pop;
@@ -133,6 +138,10 @@ module snd_host_wq
   logic                   rty_sel;
   logic [   WQ_IDX_W-1:0] np_idx;
 
+  // The mark is read by index, which is safe because a contained entry keeps
+  // its slot until it has left the issue queue
+  assign cfg_fifo_valid = cfg_fifo_head && !wq_cont[cfg_fifo_idx];
+
   snd_host_fifo #(
       .WIDTH(WQ_IDX_W),
       .DEPTH(WQ_DEPTH)
@@ -142,13 +151,13 @@ module snd_host_wq
       .in_valid (cfgwr_valid),
       .in_ready (cfgwr_ready),
       .in_data  (cfgwr_idx),
-      .out_valid(cfg_fifo_valid),
+      .out_valid(cfg_fifo_head),
       .out_ready(cfg_fifo_pop),
       .out_data (cfg_fifo_idx)
   );
 
-  // A contained port drops its unsent CfgWr
-  assign cfg_fifo_pop = cfg_fifo_valid && (cut || (np_grant && !rty_sel));
+  // A contained port or entry drops its unsent CfgWr
+  assign cfg_fifo_pop = cfg_fifo_head && (cut || wq_cont[cfg_fifo_idx] || (np_grant && !rty_sel));
 
   assign crs_seen     = !empty && !cut && !wq_cont[h] && wq_cfg[h] && wq_done[h] && (wq_st[h] == ST_CRS);
   assign crs_again    = (crs_count_q < crs_retry);
@@ -191,10 +200,14 @@ module snd_host_wq
   // B head
   // ===========================================================================
   logic head_cont;
+  logic head_ready;
 
-  assign head_cont = cut || wq_cont[h];
-  assign b_id      = wq_id[h];
-  assign b_valid   = !empty && (head_cont ? wq_wdone[h] : (wq_done[h] && (wq_st[h] != ST_CRS)));
+  // A contained entry is answered only when the W path and the issue queue
+  // hold nothing more of it, because its slot may be reused right after
+  assign head_cont  = cut || wq_cont[h];
+  assign head_ready = head_cont ? (wq_wdone[h] && wq_passed[h]) : (wq_done[h] && (wq_st[h] != ST_CRS));
+  assign b_id       = wq_id[h];
+  assign b_valid    = !empty && head_ready;
 
   always_comb begin
     if (head_cont) begin
@@ -223,13 +236,14 @@ module snd_host_wq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tail_q   <= '0;
-      head_q   <= '0;
-      wq_cfg   <= '0;
-      wq_type1 <= '0;
-      wq_done  <= '0;
-      wq_wdone <= '0;
-      wq_cont  <= '0;
+      tail_q    <= '0;
+      head_q    <= '0;
+      wq_cfg    <= '0;
+      wq_type1  <= '0;
+      wq_done   <= '0;
+      wq_wdone  <= '0;
+      wq_cont   <= '0;
+      wq_passed <= '0;
       for (int i = 0; i < WQ_DEPTH; i++) begin
         wq_st[i] <= ST_OK;
       end
@@ -245,10 +259,11 @@ module snd_host_wq
 
       for (int i = 0; i < WQ_DEPTH; i++) begin
         if (alloc_fire && (alloc_idx == WQ_IDX_W'($unsigned(i)))) begin
-          wq_done[i]  <= 1'b0;
-          wq_wdone[i] <= 1'b0;
-          wq_cont[i]  <= 1'b0;
-          wq_st[i]    <= ST_OK;
+          wq_done[i]   <= 1'b0;
+          wq_wdone[i]  <= 1'b0;
+          wq_cont[i]   <= 1'b0;
+          wq_passed[i] <= 1'b0;
+          wq_st[i]     <= ST_OK;
         end else begin
           if (cut && wq_live[i]) begin
             wq_cont[i] <= 1'b1;
@@ -261,9 +276,14 @@ module snd_host_wq
               )))) || (pdone_b_valid && (pdone_b_idx == WQ_IDX_W'($unsigned(
                   i
               ))))) begin
-            wq_done[i] <= 1'b1;
+            wq_done[i]   <= 1'b1;
+            wq_passed[i] <= 1'b1;
           end
-          if (rel_valid && !cut && (rel_entry == WQ_IDX_W'($unsigned(i)))) begin
+          if (cfg_fifo_pop && (cfg_fifo_idx == WQ_IDX_W'($unsigned(i)))) begin
+            wq_passed[i] <= 1'b1;
+          end
+          // Only a live entry that containment has not answered takes a release
+          if (rel_valid && !cut && wq_live[i] && !wq_cont[i] && (rel_entry == WQ_IDX_W'($unsigned(i)))) begin
             wq_done[i] <= 1'b1;
             wq_st[i]   <= rel_cst(rel_status);
           end

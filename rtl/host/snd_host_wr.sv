@@ -10,9 +10,10 @@ module snd_host_wr
     input logic clk,
     input logic rst_n,
 
-    input mps_e [NUM_PORTS-1:0]       mps,
-    input logic [NUM_PORTS-1:0]       usable,
-    input logic [NUM_PORTS-1:0][15:0] req_id,
+    input mps_e [NUM_PORTS-1:0]               mps,
+    input logic [NUM_PORTS-1:0]               usable,
+    input logic [NUM_PORTS-1:0][WQ_DEPTH-1:0] contained,
+    input logic [NUM_PORTS-1:0][        15:0] req_id,
 
     // Commands from AW decode, in AW order
     input  logic  cmd_valid,
@@ -231,6 +232,7 @@ module snd_host_wr
       .clk          (clk),
       .rst_n        (rst_n),
       .usable       (usable),
+      .contained    (contained),
       .req_id       (req_id),
       .desc_valid   (sdesc_valid),
       .desc         (sdesc),

@@ -10,8 +10,9 @@ module snd_host_wsend
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_PORTS-1:0]       usable,
-    input logic [NUM_PORTS-1:0][15:0] req_id,
+    input logic [NUM_PORTS-1:0]               usable,
+    input logic [NUM_PORTS-1:0][WQ_DEPTH-1:0] contained,
+    input logic [NUM_PORTS-1:0][        15:0] req_id,
 
     // Descriptors
     input  logic   desc_valid,
@@ -90,17 +91,24 @@ module snd_host_wsend
   logic       load_first;
   logic       load_next;
   logic       drop;
+  logic       send_ok;
   logic [4:0] skip_lines;
   logic       hs_eop;
 
+  // A write that containment has met is never sent, even on a link that has
+  // come back. The entry's mark is read by index, because the write-order
+  // queue keeps a contained entry until its last descriptor has passed here.
+  assign send_ok = usable[desc.port] && !contained[desc.port][desc.idx];
+
   assign hs_eop = o_valid_q && o_ready && o_eop_q;
   assign load_next = s_active_q && o_free;
-  assign load_first = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) && usable[desc.port];
-  assign drop = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) && !usable[desc.port];
-  // A CfgWr waits for room in its port's issue queue
-  assign desc_pop = !s_active_q && o_free && desc_valid && ((desc.kind != WD_CFG) || cfgwr_ready[desc.port]);
+  assign load_first = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) && send_ok;
+  assign drop = !s_active_q && o_free && desc_valid && (desc.kind == WD_MEM) && !send_ok;
+  // A CfgWr to send waits for room in its port's issue queue
+  assign desc_pop = !s_active_q && o_free && desc_valid &&
+      ((desc.kind != WD_CFG) || !send_ok || cfgwr_ready[desc.port]);
 
-  // A TLP for a port that is not up is skipped in staging
+  // A TLP that is not sent is skipped in staging
   assign skip_lines = drop ? desc.nlines : 5'd0;
   assign stage_rd_en = load_first || load_next;
   assign stage_rd_line = load_first ? desc.line : (s_line_q + s_beat_q);
@@ -113,11 +121,12 @@ module snd_host_wsend
   assign pdone_a_port = o_port_q;
   assign pdone_a_idx = o_idx_q;
 
-  assign pdone_b_valid = (desc_pop && (desc.kind == WD_DONE)) || (drop && desc.last);
+  assign pdone_b_valid = (desc_pop && (desc.kind == WD_DONE)) || (drop && desc.last) ||
+                         (desc_pop && (desc.kind == WD_CFG) && !send_ok);
   assign pdone_b_port = desc.port;
   assign pdone_b_idx = desc.idx;
 
-  assign cfgwr_valid = desc_pop && (desc.kind == WD_CFG) && usable[desc.port];
+  assign cfgwr_valid = desc_pop && (desc.kind == WD_CFG) && send_ok;
   assign cfgwr_port = desc.port;
   assign cfgwr_idx = desc.idx;
   assign cfgwr_data = desc.dw_addr[31:0];
