@@ -195,15 +195,19 @@ module snd_ds_sched
   logic [SEQ_W-1:0] cpl_stamp_q;
   logic [SEQ_W-1:0] cpl_stamp;
   logic             cpl_reached;
+  logic             cpl_ro_en_q;
+  logic             cpl_ro_en;
   logic             cpl_relaxed;
   logic             cpl_eligible;
   logic             cpl_take;
 
-  // Stamp taken in the cycle a completion first shows its sop
+  // Stamp and RO_EN taken in the cycle a completion first shows its sop. A
+  // later RO_EN set never lets it pass, and a clear holds it back at once.
   assign cpl_head     = cpl.valid && cpl.sop && (cur_q != CUR_CPL);
   assign cpl_stamp    = cpl_seen_q ? cpl_stamp_q : p_enq;
   assign cpl_reached  = seq_reached(p_granted, cpl_stamp);
-  assign cpl_relaxed  = hdr_ro(cpl.hdr) && cfg.port[PORT].ro_en;
+  assign cpl_ro_en    = cfg.port[PORT].ro_en && (!cpl_seen_q || cpl_ro_en_q);
+  assign cpl_relaxed  = hdr_ro(cpl.hdr) && cpl_ro_en;
   assign cpl_eligible = cpl_met_q || cpl_reached || cpl_relaxed;
 
   always_ff @(posedge clk) begin
@@ -222,6 +226,7 @@ module snd_ds_sched
   always_ff @(posedge clk) begin
     if (cpl_head && !cpl_seen_q) begin
       cpl_stamp_q <= p_enq;
+      cpl_ro_en_q <= cfg.port[PORT].ro_en;
     end
   end
 
@@ -447,7 +452,7 @@ module snd_ds_sched
   // because its credits and its place behind posted TLPs only improve. A new
   // head may go at once when it has the turn, no posted TLP is pending and
   // the credits cover the largest completion. Relaxed ordering is looked at
-  // live, since RO_EN may have been cleared meanwhile.
+  // in the cycle of the grant, since RO_EN may have been cleared meanwhile.
   assign cpl_fast     = cpl_turn_q && cpl_room && (cpl_met_q || cpl_relaxed || (!cpl_seen_q && p_clear_q));
   assign cpl_go       = cpl_head && ((cpl_go_q && (cpl_met_q || cpl_relaxed)) || cpl_fast);
   assign grant        = cpl_go ? SRCS'(1 << SRC_CPL) : rr_pick(req & ~SRCS'(1 << SRC_CPL), last_q);
