@@ -622,37 +622,96 @@ module snd_ds_sched
   // ===========================================================================
   // Transmit stall
   // ===========================================================================
-  logic [SRCS-1:0] stall;
-  logic            stall_q;
+  // Every queue head is timed, and a taken TLP hands its wait to the TX
+  // timer, which runs until the link accepts the first beat. A TLP thus
+  // waits one timeout period in all, however the wait is split.
+  localparam int TIMERS = SRCS + 1;
+  localparam int SRC_TX = SRCS;
+
+  logic [TIMERS-1:0] stall;
+  logic [ CTO_W-1:0] next_ticks  [SRCS];
+  logic [  SRCS-1:0] next_fired;
+  logic [ CTO_W-1:0] taken_ticks;
+  logic              taken_fired;
+  logic              tx_waiting;
+  logic              stall_q;
 
   snd_ds_stall u_p_stall (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tick   (cfg.tick),
-      .limit  (cfg.port[PORT].cto_us),
-      .waiting(p_waiting && ctl.active),
-      .granted(p_take),
-      .stall  (stall[SRC_P])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick      (cfg.tick),
+      .limit     (cfg.port[PORT].cto_us),
+      .waiting   (p_waiting && ctl.active),
+      .sent      (1'b0),
+      .restart   (p_take),
+      .load      (1'b0),
+      .load_ticks('0),
+      .load_fired(1'b0),
+      .stall     (stall[SRC_P]),
+      .next_ticks(next_ticks[SRC_P]),
+      .next_fired(next_fired[SRC_P])
   );
 
   snd_ds_stall u_np_stall (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tick   (cfg.tick),
-      .limit  (cfg.port[PORT].cto_us),
-      .waiting(np_head_valid && ctl.active),
-      .granted(np_take),
-      .stall  (stall[SRC_NP])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick      (cfg.tick),
+      .limit     (cfg.port[PORT].cto_us),
+      .waiting   (np_head_valid && ctl.active),
+      .sent      (1'b0),
+      .restart   (np_take),
+      .load      (1'b0),
+      .load_ticks('0),
+      .load_fired(1'b0),
+      .stall     (stall[SRC_NP]),
+      .next_ticks(next_ticks[SRC_NP]),
+      .next_fired(next_fired[SRC_NP])
   );
 
   snd_ds_stall u_cpl_stall (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tick   (cfg.tick),
-      .limit  (cfg.port[PORT].cto_us),
-      .waiting(cpl_head && ctl.active),
-      .granted(cpl_take),
-      .stall  (stall[SRC_CPL])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick      (cfg.tick),
+      .limit     (cfg.port[PORT].cto_us),
+      .waiting   (cpl_head && ctl.active),
+      .sent      (1'b0),
+      .restart   (cpl_take),
+      .load      (1'b0),
+      .load_ticks('0),
+      .load_fired(1'b0),
+      .stall     (stall[SRC_CPL]),
+      .next_ticks(next_ticks[SRC_CPL]),
+      .next_fired(next_fired[SRC_CPL])
+  );
+
+  // Wait of the source taken now, one-hot select
+  always_comb begin
+    taken_ticks = '0;
+    taken_fired = 1'b0;
+    for (int i = 0; i < SRCS; i++) begin
+      taken_ticks = taken_ticks | (next_ticks[i] & {CTO_W{taken[i]}});
+      taken_fired = taken_fired | (next_fired[i] && taken[i]);
+    end
+  end
+
+  assign tx_waiting = out_valid_q && out_sop_q && ctl.link_up && ctl.active;
+
+  snd_ds_stall u_tx_stall (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick      (cfg.tick),
+      .limit     (cfg.port[PORT].cto_us),
+      .waiting   (tx_waiting),
+      .sent      (tx.ready),
+      .restart   (1'b0),
+      .load      (taken != '0),
+      .load_ticks(taken_ticks),
+      .load_fired(taken_fired),
+      .stall     (stall[SRC_TX]),
+      // verilator lint_off PINCONNECTEMPTY
+      .next_ticks(),
+      .next_fired()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   always_ff @(posedge clk) begin
