@@ -10,6 +10,8 @@ module snd_ds_sched_chk
     parameter  int                  NP_DEPTH    = NPQ_DEPTH,
     parameter  int                  P_LINES     = PQ_DATA_LINES,
     localparam int                  LPTR_W      = $clog2(P_LINES) + 1,
+    localparam int                  DCNT_W      = $clog2(P_DEPTH + 1),
+    localparam int                  NCNT_W      = $clog2(NP_DEPTH + 1),
     localparam int                  OWED_W      = 6,
     localparam int                  SH_DEPTH    = 2 * NP_DEPTH,
     localparam int                  SH_PTR_W    = $clog2(SH_DEPTH),
@@ -78,19 +80,16 @@ module snd_ds_sched_chk
 
     // Internal queues
     input logic              desc_push,
-    input logic              desc_push_ready,
     input logic              desc_pop,
-    input logic              desc_valid,
+    input logic [DCNT_W-1:0] desc_count,
+    input logic              line_read,
+    input logic [LPTR_W-1:0] lines_used,
     input logic              pbuf_push,
     input logic              pbuf_push_ready,
     input logic              pbuf_pop,
-    input logic              pbuf_valid,
-    input logic              line_write,
-    input logic [LPTR_W-1:0] lines_used,
     input logic              npq_push,
-    input logic              npq_full,
     input logic              npq_pop,
-    input logic              npq_valid
+    input logic [NCNT_W-1:0] npq_count
 );
 
   // ===========================================================================
@@ -501,22 +500,87 @@ module snd_ds_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) txnp_valid |-> txnp_tag == tx_hdr[DW1+8+:TAG_W]);
 
   // ===========================================================================
-  // Queues
+  // Queue contents
   // ===========================================================================
+  // Counted from the source handshakes, so a queue that takes an entry or a
+  // line beyond its size, or yields one it never took, breaks a bound below.
+  // Lines are held by the TLP in assembly, then committed in the RAM, then
+  // read out to the two-line prefetch buffer.
+  localparam int QCNT_W = LPTR_W + 1;
+  localparam logic [QCNT_W-1:0] PBUF_LINES = QCNT_W'(2);
+
+  logic              p_kept;
+  logic [QCNT_W-1:0] lines_asm;
+  logic [QCNT_W-1:0] lines_ram;
+  logic [QCNT_W-1:0] lines_out;
+  logic              line_read_q;
+  logic [QCNT_W-1:0] desc_held;
+  logic [QCNT_W-1:0] npq_held;
+
+  assign p_kept = p_hs && !(flush || !active || (p_bad && !p_sop));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lines_asm   <= '0;
+      lines_ram   <= '0;
+      lines_out   <= '0;
+      line_read_q <= 1'b0;
+      desc_held   <= '0;
+      npq_held    <= '0;
+    end else begin
+      if (flush || !active || (p_kept && p_eop)) begin
+        lines_asm <= '0;
+      end else if (p_kept) begin
+        lines_asm <= lines_asm + 1'b1;
+      end
+
+      lines_ram   <= lines_ram + (p_enq ? lines_asm + 1'b1 : '0) - QCNT_W'(line_read);
+      lines_out   <= lines_out + QCNT_W'(line_read) - QCNT_W'(pbuf_pop);
+      line_read_q <= line_read;
+      desc_held   <= desc_held + QCNT_W'(p_enq) - QCNT_W'(desc_pop);
+
+      if (flush) begin
+        npq_held <= '0;
+      end else begin
+        npq_held <= npq_held + QCNT_W'(np_enq) - QCNT_W'(npq_pop);
+      end
+    end
+  end
+
+  // Posted descriptors
+  a_desc_push :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_push == p_enq);
   a_desc_over :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_held <= QCNT_W'(P_DEPTH));
   a_desc_under :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_held != '0);
+  a_desc_count :
+  assert property (@(posedge clk) disable iff (!rst_n) QCNT_W'(desc_count) == desc_held);
+
+  // Posted data lines, read only once committed
+  a_line_over :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_asm + lines_ram <= QCNT_W'(ALL_LINES));
+  a_line_count :
+  assert property (@(posedge clk) disable iff (!rst_n) QCNT_W'(lines_used) == lines_asm + lines_ram);
+  a_line_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) line_read |-> lines_ram != '0);
   a_pbuf_over :
   assert property (@(posedge clk) disable iff (!rst_n) pbuf_push |-> pbuf_push_ready);
+  a_pbuf_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_out <= PBUF_LINES);
   a_pbuf_under :
-  assert property (@(posedge clk) disable iff (!rst_n) pbuf_pop |-> pbuf_valid);
-  a_line_over :
-  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> lines_used != ALL_LINES);
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_pop |-> lines_out > QCNT_W'(line_read_q));
+
+  // Non-posted queue, emptied by a flush
+  a_npq_push :
+  assert property (@(posedge clk) disable iff (!rst_n) npq_push == np_enq);
   a_npq_over :
-  assert property (@(posedge clk) disable iff (!rst_n) npq_push |-> !npq_full);
+  assert property (@(posedge clk) disable iff (!rst_n) npq_held <= QCNT_W'(NP_DEPTH));
   a_npq_under :
-  assert property (@(posedge clk) disable iff (!rst_n) npq_pop |-> npq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) npq_pop |-> npq_held != '0);
+  a_npq_count :
+  assert property (@(posedge clk) disable iff (!rst_n) QCNT_W'(npq_count) == npq_held);
+
   a_shadow_over :
   assert property (@(posedge clk) disable iff (!rst_n) np_enq |-> sh_count <= NPQ_FULL);
 
@@ -694,17 +758,14 @@ bind snd_ds_sched snd_ds_sched_chk #(
     .txnp_valid     (txnp.valid),
     .txnp_tag       (txnp.tag),
     .desc_push      (u_pq.commit),
-    .desc_push_ready(u_pq.desc_in_ready),
     .desc_pop       (u_pq.desc_pop),
-    .desc_valid     (u_pq.desc_valid),
+    .desc_count     (u_pq.desc_count),
+    .line_read      (u_pq.rd_issue),
+    .lines_used     (u_pq.lines_used),
     .pbuf_push      (u_pq.rd_pending),
     .pbuf_push_ready(u_pq.pbuf_count != 2'd2),
     .pbuf_pop       (u_pq.pbuf_pop),
-    .pbuf_valid     (u_pq.line_valid),
-    .line_write     (u_pq.write),
-    .lines_used     (u_pq.lines_used),
     .npq_push       (np_push),
-    .npq_full       (np_full),
     .npq_pop        (np_take),
-    .npq_valid      (np_head_valid)
+    .npq_count      (np_count)
 );
