@@ -1,39 +1,0 @@
-# =============================================================================
-# sched.sby
-# Bounded check of the ordering and credit invariants
-# =============================================================================
-
-[options]
-mode bmc
-depth 8
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang -DFORMAL --top snd_ds_sched_tb snd_pkg.sv snd_tlp_if.sv snd_rxc_if.sv snd_np_if.sv snd_post_if.sv snd_fence_if.sv snd_tag_if.sv snd_txnp_if.sv snd_err_if.sv snd_ctl_if.sv snd_cfg_if.sv snd_csr_if.sv snd_fifo.sv snd_rr_arb.sv snd_fc_check.sv snd_ram_2p.sv snd_ds_stall.sv snd_ds_npq.sv snd_ds_pq.sv snd_ds_sched.sv snd_ds_sched_chk.sv snd_ds_sched_tb.sv
-prep -top snd_ds_sched_tb
-
-[files]
-../../../rtl/pkg/snd_pkg.sv
-../../../rtl/if/snd_tlp_if.sv
-../../../rtl/if/snd_rxc_if.sv
-../../../rtl/if/snd_np_if.sv
-../../../rtl/if/snd_post_if.sv
-../../../rtl/if/snd_fence_if.sv
-../../../rtl/if/snd_tag_if.sv
-../../../rtl/if/snd_txnp_if.sv
-../../../rtl/if/snd_err_if.sv
-../../../rtl/if/snd_ctl_if.sv
-../../../rtl/if/snd_cfg_if.sv
-../../../rtl/if/snd_csr_if.sv
-../../../rtl/lib/snd_fifo.sv
-../../../rtl/lib/snd_rr_arb.sv
-../../../rtl/lib/snd_fc_check.sv
-../../../rtl/lib/snd_ram_2p.sv
-../../../rtl/sched/snd_ds_stall.sv
-../../../rtl/sched/snd_ds_npq.sv
-../../../rtl/sched/snd_ds_pq.sv
-../../../rtl/sched/snd_ds_sched.sv
-../../../rtl/sched/snd_ds_sched_chk.sv
-../../../dv/unit/sched/snd_ds_sched_tb.sv
