@@ -14,7 +14,10 @@ before the affected units were written. A review of the RTL against the SRAM
 macros, the specification text and power-up state gave findings DR-21 to
 DR-25. A review of the RTL against the unit layouts and the README's known
 issues gave findings DR-26 to DR-29, and a review of the change for DR-29
-gave findings DR-30 and DR-31.
+gave findings DR-30 and DR-31. A review of the RTL of every unit for cases
+that meet on one state, counters at their limits and checks that cannot fail
+gave findings DR-32 to DR-40. Each of DR-32 to DR-39 was shown by a test
+that failed before its fix, and DR-40 was found by reading the checker.
 
 2. Findings
 ===========
@@ -322,3 +325,95 @@ finding, and its state in the latest run of ``make test``.
        wrong before the fix, because every return of many values follows a
        link down, which discards the device's pending completions.
      - Tracker unit test ``reuse_under_stream``. Passes in ``make test``.
+   * - DR-32
+     - A port owing a 256-beat read took a second 256-beat read, because
+       the owed-beat cap summed 256 + 255 + 1 in 9 bits, which wraps to 0.
+       The port then owed "0", a third read took ring lines that the first
+       still held, and two reads returned each other's data with OKAY.
+     - data corruption
+     - The cap sum is one bit wider than the count. The checker sums in
+       integers, so that it does not share a wrap of the design.
+     - ``test_host_corners.owed_cap_two_longest_reads``. Passes in ``make test``.
+   * - DR-33
+     - AWs of a CfgWr and a MemWr were taken, the link went down and came
+       back before their W data arrived. Both were answered SLVERR and then
+       sent on the new link, because the sender decided by the port state at
+       send time. A late CfgWr completion could also mark a freed entry done.
+     - protocol, data reaches the device
+     - The sender and the CfgWr issue queue read the entry's contained mark,
+       and a contained entry is answered only once the W path and the issue
+       queue hold nothing more of it, so its slot is never reused under a
+       queued descriptor. A release reaches only a live entry that
+       containment has not answered. The host checker keeps its own record
+       of each write entry.
+     - ``test_host_corners.write_data_after_relink``. Passes in ``make test``.
+   * - DR-34
+     - A two-beat read at 0x38, answered by two completions split at the
+       64-byte RCB, sent its first beat, then a local answer, then its
+       RLAST, although a burst of at most two beats keeps R from its first
+       beat to RLAST (section 4.3 of the Sanderling-RC Interface
+       Specification).
+     - protocol
+     - A two-beat burst that spans two ring lines starts only when both
+       lines are seen, so the channel is never held idle. The host checker
+       asserts that the beat after a short burst's first beat is its second.
+     - ``test_host_corners.short_burst_keeps_channel``. Passes in ``make test``.
+   * - DR-35
+     - A device read ending exactly at 2^40 wrapped its end address to 0. A
+       256-byte read at MPS 128 was answered by one 256-byte CplD, a 512-byte
+       read at MPS 256 hung the port's read queue, and a later read freed it
+       with a zero-length CplD and sent another read's memory data.
+     - data corruption, hang
+     - The AR walk and the completion planner keep end addresses one bit
+       wider. The DMA checker decodes a length field of 0 as 1024 DW and holds
+       every CplD to the port's MPS and to the RCB end rule.
+     - ``test_dma_corners.read_at_top_split_by_mps``,
+       ``test_dma_corners.read_at_top_two_regions``,
+       ``test_dma_corners.read_at_top_then_two_reads``. Pass in ``make test``.
+   * - DR-36
+     - A device read taken in the cycle that ``dl_up`` fell entered the read
+       queue one cycle after the DMA bridge reported itself drained. With a
+       link that retrained in 3 cycles, the port was NORMAL again while the
+       old read issued 7 memory reads.
+     - stale memory reads
+     - The drain ends only when no posted TLP or device read is offered by
+       the receive checker.
+     - ``test_dma_corners.read_then_link_down_fast_relink``. Passes in
+       ``make test``.
+   * - DR-37
+     - A TLP loaded into the TX register while the data link layer held
+       ``tx_ready`` low with ``dl_up`` high was timed by no stall timer, so a
+       host read was never answered and no transmit stall was raised.
+     - hang
+     - A fourth timer takes over the wait of the TLP in the TX register
+       until its first beat is accepted, so the wait runs from queue head to
+       the link and raises one transmit stall.
+     - ``test_sched_corners.read_held_on_tx``, scheduler unit test
+       ``held_on_tx_raises_stall``. Pass in ``make test``.
+   * - DR-38
+     - CTO lowered below the ticks a wait had already counted made the
+       transmit and host stall timers count on to 65,535, wrap and fire
+       about 65,000 ticks late.
+     - late error
+     - Each timer fires once on the first tick at or past the period.
+     - ``test_host_corners.host_stall_after_timeout_lowered``, scheduler unit
+       test ``stall_after_timeout_lowered``. Pass in ``make test``.
+   * - DR-39
+     - RO_EN set after a relaxed-ordering completion was formed let that
+       completion pass an earlier posted TLP, although a mode write acts on
+       TLPs formed after it (section 10.1 of the Sanderling-RC Interface
+       Specification).
+     - ordering
+     - A completion keeps the RO_EN of the cycle it is first shown, and a
+       clear still holds it back at the grant.
+     - Scheduler unit test ``relaxed_enable_after_formed``. Passes in
+       ``make test``.
+   * - DR-40
+     - Six scheduler checker assertions on the posted and NP queue bounds
+       restated the queue's own gating and could not fail for any input.
+     - check that cannot fail
+     - The checker keeps its own counts of descriptors, data lines and NP
+       entries from the handshakes and compares them with the queue limits
+       and counts. Each new form was seen to fire on a one-line fault in an
+       edited copy, a one-off run that the repository does not reproduce.
+     - Scheduler unit test ``posted_queue_full``. Passes in ``make test``.

@@ -264,6 +264,16 @@ label.
      - ``snd_regs_cov.c_apb_write``, ``snd_regs_cov.c_apb_read``, ``snd_regs_cov.c_apb_unmapped``,
        ``snd_regs_cov.c_mps_change_idle``, ``snd_regs_cov.c_release_written``,
        ``snd_regs_cov.c_log_clear_written``
+   * - Requests and events that meet on one address, entry, register or
+       cycle, counters at their limits, and the cases of findings DR-32 to
+       DR-40 of the Sanderling-RC Design Review
+     - ``test_host_cases``, ``test_host_corners``, ``test_device_cases``,
+       ``test_dma_corners``, ``test_error_cases``, ``test_sched_corners``,
+       scheduler unit tests ``held_on_tx_raises_stall``,
+       ``stall_after_timeout_lowered``, ``relaxed_enable_after_formed`` and
+       ``posted_queue_full``
+     - The points of the rows above. These tests add assertions and
+       expected values, not cover points.
 
 The completion ring of a port never fills, because the AR cap bounds its use
 at 129 lines (a burst of 256 beats of 8 bytes that starts at an odd 8-byte
