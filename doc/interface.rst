@@ -376,7 +376,9 @@ A host request held at the head of the AR or AW channel because of one port,
 or W data held for that port's P queue space, for one completion timeout
 period of that port raises a host stall error on that port, and so does a
 port whose tag values have all timed out (section 8.2). W time is summed
-over the whole burst and is not restarted by progress. Host stall is fatal,
+over the whole burst and is not restarted by progress. A wait raises host
+stall once. When CTO is lowered below the time a transmit or host stall wait
+has already counted, the error is raised at the next tick. Host stall is fatal,
 so the wait ends within about one timeout period unless the port's trigger is
 off. With the trigger off the block gives no such bound, and requests to the
 other port can wait behind the held request.
@@ -421,8 +423,11 @@ is queued ahead of it and the completion credits cover a 4 KB completion.
 Otherwise the grant comes one cycle after the completion becomes eligible
 with credits. That cycle starts no TLP only when no other head can go.
 
-A queue head that is not sent for one completion timeout period raises a
-transmit stall error, which is fatal.
+A TLP whose first beat the link has not accepted one completion timeout
+period after it became the head of its queue raises a transmit stall error,
+which is fatal. The wait goes on in the TX register, so a link that holds
+``tx_ready`` low with ``dl_up`` high also raises it. Each wait raises the
+error once.
 
 6. Device Writes and Interrupts
 ===============================
@@ -675,7 +680,9 @@ A contained port drops every further RX TLP and returns its credits, raises
 reads of the port that have not started on TX are discarded. Every
 outstanding host request to the port is then answered once with the
 contained response (section 4.1). Queued non-posted requests and queued
-posted writes are discarded. BRESPs and read data of the port still
+posted writes are discarded. A host write answered this way is never sent,
+also when its W data arrives after the port is up again, and its B waits
+until the write path holds nothing more of it. BRESPs and read data of the port still
 outstanding on the memory port are taken and dropped, and their IDs and
 slots stay busy until then.
 
