@@ -261,8 +261,11 @@ async def host_stall_after_timeout_lowered(dut):
     if found:
         seen = pins.irq_after(lowered)
         bench.check.expect(seen - lowered <= 3 * 80, f"host stall {seen - lowered} cycles after CTO was lowered")
+    # The posted head that waits for PH credits has waited as long, so the
+    # transmit stall fires too
     status = await env.read_reg(cfg.port_base(0) + cfg.ERR_STATUS)
-    bench.check.equal(status, 1 << cfg.ERR_HOST_STALL, "port 0 ERR_STATUS: host stall only")
+    bench.check.equal(status, (1 << cfg.ERR_HOST_STALL) | (1 << cfg.ERR_TX_STALL),
+                      "port 0 ERR_STATUS: host stall and transmit stall")
     env.model.port_normal[0] = False
     await join(env, [write], 20000, "the held write answered")
     if write.done():
