@@ -258,6 +258,7 @@ module snd_cpl_tracker_eq
       assert (u_gold.u_free_list.wr_ptr == u_gate.u_free_list.wr_ptr);
       assert (u_gold.u_free_list.count == u_gate.u_free_list.count);
       assert (u_gold.u_free_list.held == u_gate.u_free_list.held);
+      assert (u_gold.u_free_list.u_return_arb.last == u_gate.u_free_list.u_return_arb.last);
       assert (u_gold.u_rel_arb.last == u_gate.u_rel_arb.last);
 
       assert (u_gold.cur_alive == u_gate.cur_alive);
