@@ -244,7 +244,7 @@ finding, and its state in the latest run of ``make test``.
        with random and all-ones power-up state and after every reset. Passes in ``make test``, which runs every case from random power-up state
        (``SND_RAND_RESET`` 2). When the fix was made, the top-level suite
        of that revision (111 cases) passed with ``SND_RAND_RESET`` at 0, 1
-       and 2. The 175 cases of this revision run at 2 only.
+       and 2. The 222 cases of this revision run at 2 only.
    * - DR-26
      - The staging RAM and the posted buffer drove their read data straight
        from the macros (6.7 ns read access at the slow corner) out of their

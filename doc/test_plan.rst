@@ -293,22 +293,22 @@ trigger.
 
 The figures of the latest run of ``make coverage`` are given in the following
 table. It ran in ``.ci/run`` on a clean checkout of this revision, eight
-simulations at a time on the eight-core build machine while layout runs kept
-its load near 16, passed all 178 test cases (175 top-level cases and the
-three unit testbenches) and merged their 178 data files. The run took 602 s
-from start to report.
+simulations at a time on the eight-core build machine while layout runs at
+the lowest priority kept its load near 20, passed all 226 test cases (222
+top-level cases and the four test modules of the three unit testbenches) and
+merged their 226 data files. The run took 340 s from start to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
-line coverage, shipped RTL     95.4 % (575 of 603)     at least 90 %
-branch coverage, shipped RTL   99.4 % (855 of 860)     at least 90 %
+line coverage, shipped RTL     95.3 % (582 of 611)     at least 90 %
+branch coverage, shipped RTL   99.4 % (857 of 862)     at least 90 %
 cover points hit               169 of 169              all
 =============================  ======================  ==============
 
-``make coverage`` prints the count of every cover point, and 12 of them are
+``make coverage`` prints the count of every cover point, and 10 of them are
 hit exactly once: ``c_down_to_contained``, ``c_draining_to_contained``,
-``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 7 of the
+``c_partial_cpl_at_expiry``, ``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 5 of the
 42 error and trigger pairs of ``snd_containment_cov``.
 
 Beyond the fixed seeds, seeds 1001 to 1180 of random_errors, 1001 to 1120 of
@@ -327,10 +327,11 @@ reset_pulses_under_traffic), and every one passed. 180 of them were picked
 because their first modes have MPS 128 and RCB 64, memory W and B stalls, TX
 and MSI stalls or tight completion credits.
 
-On this revision, with late completions up to four timeout periods late in
-the fault scripts, seeds 40000 to 40039 of random_errors and 40000 to 40019
-of random_traffic were each run once in the same way, outside any make
-target, and every one passed.
+On the revision before the fixes of findings DR-31 to DR-40, with late
+completions up to four timeout periods late in the fault scripts, seeds
+40000 to 40039 of random_errors and 40000 to 40019 of random_traffic were
+each run once in the same way, outside any make target, and every one
+passed. No further seeds were run on this revision.
 
 4.2 Points not reached
 ----------------------
@@ -349,7 +350,12 @@ by kind:
   and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
   ``snd_host_resp.sv``), where the register file already maps the unused
   encodings to legal ones, and the MSI state machine in ``snd_dma_post.sv``,
-  whose default returns an unused state encoding to idle.
+  whose default returns an unused state encoding to idle,
+* the host stall of an AW held at the head of the AW channel for one
+  timeout period (``aw_fire`` in ``snd_host_bridge.sv``). The host agent
+  starts the next write burst only after the W data of the one before, so no
+  test fills a port's write-order queue with AWs and holds the next one.
+  The AR and W forms of the same timer are reached.
 
 For the first kind, Verilator reports 0 for every arm of a case whose arms
 return from the function, while the same case written as assignments to a
