@@ -492,41 +492,44 @@ clean checkout of this revision with eight proofs at a time (the default of
 ``FORMAL_JOBS``), are given in the following table. The depth is the
 induction length for ``prove`` with ``smtbmc``, none for ``abc pdr``, and
 the search depth for ``cover``. Sizes are those set by the harness
-(section 3). The times were measured on a shared 8-thread host under load
-from layout runs (load average about 16), so they vary from run to run.
+(section 3). The times were measured on a shared 8-thread host with layout
+runs at the lowest priority beside it (load average about 20), so they vary
+from run to run.
 
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 Proof          Unit                                 Sizes                  Mode   Depth  Engine           Result  Time (s)
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 cont_bound     ``snd_containment``                  2 ports                prove  none   abc pdr          pass    2
-cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    3
-dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    21
-dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    18
-dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    6
-host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    9
-host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    27
-host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    164
-rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    44
-rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    33
-rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    107
-sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    155
-sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    70
-sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    27
-sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    55
-tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    19
-tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    52
+cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    2
+dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    11
+dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    9
+dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    2
+host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    5
+host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    13
+host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    90
+rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    19
+rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    15
+rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    47
+sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    85
+sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    30
+sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    12
+sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    27
+tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    10
+tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    24
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 
-The run ended with 17 passed and 0 failed in 164 s. No proof is bounded.
+The run ended with 17 passed and 0 failed in 91 s. No proof is bounded.
 Every ``prove`` run closed by induction or by PDR, and every cover run
 reached all of its cover points, at the steps given in section 3 for each
 harness, the step-10 cover of the DMA harness included. The cover runs of
 the tracker, host and DMA harnesses write no trace files (``vcd off``),
-which keeps them short. ``host_shipped`` at the shipped size took 164 s and
-``sched_chk`` 155 s of the 330 s limit in this run. An earlier ``.ci/run``
-of an earlier revision with the same host and scheduler RTL, with the
-machine at a load near 25, timed both out and failed, so the margin depends
-on the load of the machine.
+which keeps them short. ``host_shipped`` at the shipped size took 90 s and
+``sched_chk`` 85 s of the 330 s limit in this run. Beside layout runs of
+normal priority at a load near 14, ``host_shipped`` took 309 s and 337 s on
+this revision's host read unit and 371 s on the revision before it (two
+``FORMAL_LIMIT=900`` runs started side by side), and an earlier ``.ci/run``
+at a load near 25 timed both proofs out, so the margin depends on the load
+of the machine.
 
 5.2 Counterexamples
 -------------------
