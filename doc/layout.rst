@@ -191,7 +191,7 @@ buffers that the timing repair inserted. Utilization is the cell and macro
 area over the core area. Slack is the worst slack in ns, and runtime is the
 sum of the flow's stage times. The attempt counts every run of the unit
 that reached a result or was stopped for a timing or routing reason. The
-runs of this revision are given in the following table.
+latest finished run of each unit is given in the following table.
 
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 Unit         Attempt  Cells   Macros  Core   Util  Setup  Hold    Setup  Hold    DRC  Unrouted  Result  Runtime
@@ -203,8 +203,8 @@ dma_rd       5        7,206   8       2.410  54.3  1.552  0.480   3.116  0.197  
 dma_post     2        3,622   0       0.115  53.1  0.720  0.259   2.850  0.185   0    0         pass    104.7
 host_decode  3        3,889   0       0.163  24.0  1.830  0.456   4.814  0.207   0    0         pass    133.0
 dma_cplgen   2        4,669   0       0.221  32.0  0.716  0.306   2.820  0.177   0    0         pass    134.2
-cont         3        7,137   0       2.036  4.1   1.834  0.463   5.704  0.199   0    0         pass    168.9
-host_wq      2        7,606   0       0.290  53.5  1.483  0.266   3.154  0.190   0    0         pass    80.7
+cont         4        9,023   0       2.036  5.0   1.647  0.644   5.645  0.205   0    0         pass    108.5
+host_wq      3        7,765   0       0.294  53.3  1.944  0.297   3.342  0.162   0    0         pass    91.9
 regs         2        9,510   0       0.382  37.4  1.281  0.345   3.101  0.178   0    0         pass    170.5
 dma_wr       2        14,049  0       0.450  50.7  1.883  0.280   3.293  0.166   0    0         pass    197.8
 rx           3        22,582  8       3.082  27.3  0.716  -0.033  2.800  -0.002  0    0         fail    228.4
@@ -216,18 +216,27 @@ tracker      3        30,729  4       1.344  64.1  0.463  0.396   5.617  0.173  
 dma_rdq      3        32,181  0       1.258  47.6  0.876  0.576   3.336  0.176   0    0         pass    219.3
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 
-The RTL of host_rd, sched, host_wr, tracker and dma_rdq has not changed since
-their runs of attempt 3, which used the same configuration, so those runs
-stand for this revision. The other twelve units were laid out again on commit
-7f02cc2. Its shipped RTL differs from this revision only in the width
-expression of the completion beat count, which evaluates to the same 5 bits.
-Attempt 2 of host_np and 4 of dma_rd had passed on the same RTL and
-configuration, and their reports were lost in a restart of the machine, so
-both units were laid out again with the same cell counts and slacks. Attempt 3
-of rx met setup and routed with no violation, and missed hold by 0.033 ns at
-the slow corner and 0.002 ns at the fast corner at a write data pin of a
-posted-buffer macro, driven by a flop of the receive pipeline with no logic
-between.
+The runs of cont (attempt 4) and host_wq (attempt 3) used the RTL of this
+revision. The RTL of host_np, host_resp, dma_rd, dma_post, host_decode,
+dma_cplgen, regs, dma_wr and dma_cplout has not changed since their runs on
+commit 7f02cc2, which used the same configuration, so those runs stand for
+this revision. That commit's shipped RTL differs in these units only in the
+width expression of the completion beat count, which evaluates to the same
+5 bits, and in a package constant that they do not use. The RTL of rx has
+not changed since its attempt 3. Attempt 2 of host_np and 4 of dma_rd had
+passed on the same RTL and configuration, and their reports were lost in a
+restart of the machine, so both units were laid out again with the same
+cell counts and slacks. Attempt 3 of rx met setup and routed with no
+violation, and missed hold by 0.033 ns at the slow corner and 0.002 ns at
+the fast corner at a write data pin of a posted-buffer macro, driven by a
+flop of the receive pipeline with no logic between.
+
+The RTL of tracker, host_rd, dma_rdq, host_wr and sched changed in this
+revision for findings DR-31 to DR-40 of the Sanderling-RC Design Review, so
+their rows above are of the earlier RTL. Their runs on this revision's RTL,
+and attempt 4 of rx with a hold margin of 0.4 ns at its macro pins, were in
+detailed routing when this revision was committed, and no result of them is
+given here.
 
 The earlier runs of each unit are given in the following table, with the
 worst setup slack in ns from ``syn/pnr_check.py`` for a finished run, or
@@ -250,7 +259,9 @@ host_decode  2        pass, earlier repair settings                             
 dma_cplgen   1        pass, earlier repair settings, RTL before the staging read register     final  +0.716
 cont         1        stopped in detailed routing, no time left                               GRT    +1.18
 cont         2        pass, earlier repair settings                                           final  +1.408
+cont         3        pass, RTL before the log code fix                                       final  +1.834
 host_wq      1        pass, earlier repair settings                                           final  +1.459
+host_wq      2        pass, RTL before the contained-write fix                                final  +1.483
 regs         1        pass, earlier repair settings                                           final  +1.290
 dma_wr       1        pass, earlier repair settings, RTL before the posted read register      final  +2.010
 rx           1        stopped in detailed routing after the setup miss at global routing      GRT    -0.64
@@ -318,9 +329,11 @@ The following misses and limits remain.
 * rx fails ``syn/pnr_check.py`` in attempt 3 on hold, -0.033 ns at the slow
   corner and -0.002 ns at the fast corner, at a write data pin of a posted-
   buffer macro after detailed routing. Setup is met with +0.716 ns, and every
-  net is routed with no violation. A larger hold margin at the macro pins of
-  rx has not been tried. rx has had three attempts, so the miss is listed with
-  this figure.
+  net is routed with no violation. Attempt 4, with a hold margin of 0.4 ns
+  at the macro pins of rx, had not finished when this revision was
+  committed, so the miss is listed with this figure.
+* tracker, host_rd, dma_rdq, host_wr and sched have no finished layout of
+  this revision's RTL (section 4).
 * The completion ring of the tracker drives ``s_axi_rdata`` through the
   response unit of the host bridge with no flop, by design (section 1). Its
   two halves are laid out in the tracker and host_resp runs, each against

@@ -60,10 +60,12 @@ following table.
 | Every feature at once on both ports in constrained-random traffic, with and without faults and with rst_n pulses, on 26 fixed seeds | tested at top level |
 | RAMs behind one two-port wrapper. No read meets a write of the same address in one cycle, which every simulation asserts, and the simulation model returns X for such a read. The posted buffer and the staging RAM register their read data in their own unit | tested at top level |
 
-This revision is not a release. A release needs `make pnr` to pass for every
-unit, where rx misses hold by 0.033 ns at one SRAM pin, and a known-issue
-list without a case of wrong data, where the very late completion under the
-FATAL_ONLY and OFF triggers remains.
+This revision is not a release. A review of the RTL of every unit found
+findings DR-32 to DR-40 of the Sanderling-RC Design Review, two of them with
+wrong data and two with a hang, and each is fixed in this revision with the
+test that showed it. A release needs `make pnr` to pass for every unit on
+the fixed RTL, and the layouts of the changed units had not all finished
+when this revision was committed (Measured results, `make pnr` row).
 
 ## Make targets
 
@@ -89,10 +91,10 @@ Debian, the Python packages with `make setup`), checks the tools, and runs
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants`, printing the wall time of each. `make synth`, `make gates`,
 `make pnr` and `make model` run outside CI. The latest `.ci/run` on a clean
-checkout of this revision, with an empty HOME, passed in 36 minutes on 8
-cores with the default job counts while layout runs kept the load between 12
-and 19 (lint 30 s, elab 18 s, test 594 s, coverage 602 s, formal 164 s,
-mutants 745 s). The aim is half an hour, and an earlier revision took 17
+checkout of this revision, with an empty HOME, passed in 21 minutes on 8
+cores with the default job counts while layout runs at the lowest priority
+kept the load near 20 (lint 22 s, elab 10 s, test 308 s, coverage 340 s,
+formal 91 s, mutants 460 s). The aim is half an hour, and an earlier revision took 17
 minutes on 8 idle cores. The top-level suite runs one simulation per core,
 or `SND_JOBS` at once. `make mutants` runs one mutant per two cores
 (`MUT_JOBS`), and `SND_UNIT_SEED` sets the power-up seed of the
@@ -103,8 +105,9 @@ unit testbenches.
 The following figures were measured on this revision. Each names the target
 that measured it. Timing after synthesis is taken before placement, without
 wire parasitics, and with the reset input left untimed because it is not yet
-buffered. Every unit layout ran with the RTL of this revision for its unit
-and the committed configuration (Sanderling-RC Unit Layouts, section 4).
+buffered. The unit layouts ran with the committed configuration, and those
+counted as passing ran with the RTL of this revision for their unit
+(Sanderling-RC Unit Layouts, section 4).
 
 | Figure | Specification | Measured | Target |
 |---|---|---|---|
@@ -116,10 +119,10 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Flush of 60 owed beats while local answers share R | at most 128 cycles | 125 cycles | `make test` |
 | Completion timeout, CTO 50 us and 64 us (4,000 and 5,120 cycles), four reads each | fires no earlier than programmed and at most one 80-cycle tick after | SLVERR 4,023 to 4,078 and 5,138 to 5,193 cycles after the MRd, R path included | `make test` |
 | Containment gate after detection | within 2 cycles | proved at the containment unit's outputs (`cont_bound`, `cont_gate`), asserted at the AXI pins in every simulation | `make formal`, `make test` |
-| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.4 % (575 of 603 line points) | `make coverage` |
-| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (855 of 860 branch points) | `make coverage` |
+| Line coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 95.3 % (582 of 611 line points) | `make coverage` |
+| Branch coverage of the shipped RTL, unit and top-level suites merged | at least 90 % | 99.4 % (857 of 862 branch points) | `make coverage` |
 | Cover points of the test plan hit | all | 169 of 169 | `make coverage` |
-| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 164 s | `make formal` |
+| Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 90 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 30 killed, 2 proved, 1 waived | `make mutants` |
 | Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
 | Worst setup slack after synthesis, fast corner (1.32 V, cells at -40 C, SRAM macros at -55 C) | 0 ns or more at 12.5 ns | +4.063 ns | `make synth` |
@@ -127,9 +130,9 @@ and the committed configuration (Sanderling-RC Unit Layouts, section 4).
 | Cells and area after synthesis, 40 SRAM macros included | none | 297,198 cells, 9.40 mm2 | `make synth` |
 | Synthesized netlist from X, watched outputs (22 control, 20 credit) known from the last reset cycle on | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 16 of the 17 units. rx routes and meets setup but misses hold by 0.033 ns (slow) | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 11 of the 17 units on this revision's RTL. rx routes and meets setup but misses hold by 0.033 ns (slow), and five units changed by this revision have no finished run | `make pnr` |
 
-The formal proofs of the latest `make formal` run (eight at a time, 164 s in
+The formal proofs of the latest `make formal` run (eight at a time, 91 s in
 all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
 `prove` run (a dash for PDR, which has none) and the search depth of a
 `cover` run. No proof is bounded.
@@ -137,27 +140,27 @@ all, in the CI run of this revision) are given in the following table. Depth is 
 | Proof | Unit | Sizes | Mode | Depth | Engine | Result | Seconds |
 |---|---|---|---|---|---|---|---|
 | `cont_bound` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
-| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 3 |
-| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 21 |
-| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 18 |
-| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 6 |
-| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 9 |
-| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 27 |
-| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 164 |
-| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 44 |
-| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 33 |
-| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 107 |
-| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 155 |
-| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 70 |
-| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 27 |
-| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 55 |
-| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 19 |
-| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 52 |
+| `cont_gate` | snd_containment | 2 ports | prove | - | abc pdr | pass | 2 |
+| `dma_reach` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | cover | 16 | smtbmc bitwuzla | pass | 11 |
+| `dma_shipped` | snd_dma_rdq, snd_dma_cplgen | 16 slots, ring 32 | prove | 2 | smtbmc bitwuzla | pass | 9 |
+| `dma_slots` | snd_dma_rdq, snd_dma_cplgen | 4 slots, ring 4 | prove | 2 | smtbmc bitwuzla | pass | 2 |
+| `host_reach` | snd_host_rd | 4 entries, 16 lines | cover | 12 | smtbmc bitwuzla | pass | 5 |
+| `host_reads` | snd_host_rd | 4 entries, 16 lines | prove | 2 | smtbmc bitwuzla | pass | 13 |
+| `host_shipped` | snd_host_rd | 16 entries, 256 lines | prove | 2 | smtbmc bitwuzla | pass | 90 |
+| `rx_credits` | snd_rx_check | 4 headers, 32 halves | prove | 1 | smtbmc bitwuzla | pass | 19 |
+| `rx_reach` | snd_rx_check | 4 headers, 32 halves | cover | 9 | smtbmc bitwuzla | pass | 15 |
+| `rx_window` | snd_rx_check | 4 headers, 32 halves | prove | 2 | smtbmc bitwuzla | pass | 47 |
+| `sched_chk` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 2 | smtbmc bitwuzla | pass | 85 |
+| `sched_credit` | snd_ds_sched | P 16, lines 64, NP 16 | prove | 3 | smtbmc bitwuzla | pass | 30 |
+| `sched_order` | snd_ds_sched | P 2, lines 4, NP 2 | prove | 3 | smtbmc bitwuzla | pass | 12 |
+| `sched_reach` | snd_ds_sched | P 2, lines 4, NP 2 | cover | 8 | smtbmc bitwuzla | pass | 27 |
+| `tracker_reach` | snd_cpl_tracker | 4 tags, 2 in flight | cover | 16 | smtbmc bitwuzla | pass | 10 |
+| `tracker_tags` | snd_cpl_tracker | 4 tags, 2 in flight | prove | 2 | smtbmc bitwuzla | pass | 24 |
 
 The 33 rows of `dv/mutants/mutants.tsv` are deliberate test bugs, one-line
 faults drawn across the seven units and applied to copies, never to the
 product. In the latest `make mutants` run 30 were killed by the test that
-each row names (three of them by its cycle watchdog), m14 and m32 were
+each row names (two of them by its cycle watchdog), m14 and m32 were
 proved equivalent by k-induction on a miter (`dv/mutants/prove.sh`), each
 against a control row that its test kills, and m25 is waived with the reason
 given in its row. Row m01 left the table when the read-table branch that it
@@ -174,10 +177,11 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 16 of the 17 units pass `syn/pnr_check.py` with the committed configuration (Sanderling-RC Unit Layouts, sections 4 and 5) |
-| Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). A larger hold margin at the macro pins of rx has not been tried |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 11 of the 17 units pass `syn/pnr_check.py` on the RTL of this revision with the committed configuration. rx misses hold (next row), and the runs of tracker, host_rd, dma_rdq, host_wr and sched on this revision's RTL had not finished (Sanderling-RC Unit Layouts, sections 4 and 5) |
+| Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). Attempt 4, with a hold margin of 0.4 ns at the macro pins of rx, had not finished when this revision was committed |
 | Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits holds that port's requests, and one that leaves every tag value of its port timed out holds its non-posted requests, until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
-| Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time at a load near 16 took 164 s and 155 s of their 330 s limit (`make formal`). In an earlier `.ci/run` of the same host and scheduler RTL at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
+| Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time with layout runs at the lowest priority beside them took 90 s and 85 s of their 330 s limit (`make formal`). Beside layout runs of normal priority at a load near 14, `host_shipped` took 309 s to 371 s, and in an earlier `.ci/run` at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
+| Host stall of a held AW | not reached by a test | no test holds an AW at the head of the AW channel for one timeout period, because the host agent starts the next write burst only after the W data of the one before, so the AW form of the host stall timer (`aw_fire`) is not reached (Sanderling-RC Test Plan, section 4.2). Its AR and W forms are reached |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_bound`, `cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
 | Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.348 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
