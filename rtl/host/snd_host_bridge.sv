@@ -203,6 +203,7 @@ module snd_host_bridge
       .axi_burst  (s_axi_arburst),
       .len_q      (ar_len_q),
       .size_q     (ar_size_q),
+      // Reads take the ECAM address from the decode, not the copy
       // verilator lint_off PINCONNECTEMPTY
       .ecam_q     (),
       // verilator lint_on PINCONNECTEMPTY
@@ -304,6 +305,7 @@ module snd_host_bridge
       .axi_len    (s_axi_awlen),
       .axi_size   (s_axi_awsize),
       .axi_burst  (s_axi_awburst),
+      // Write bursts are counted by WLAST, not by the length copy
       // verilator lint_off PINCONNECTEMPTY
       .len_q      (),
       // verilator lint_on PINCONNECTEMPTY

@@ -708,6 +708,7 @@ module snd_ds_sched
       .load_ticks(taken_ticks),
       .load_fired(taken_fired),
       .stall     (stall[SRC_TX]),
+      // The TX timer hands its wait to no other timer
       // verilator lint_off PINCONNECTEMPTY
       .next_ticks(),
       .next_fired()
