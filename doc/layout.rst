@@ -5,7 +5,7 @@ Sanderling-RC Unit Layouts
 1. Layout Flow
 ==============
 
-The synthesized block has 297,198 cells and 40 SRAM macros (``make synth``),
+The synthesized block has 302,108 cells and 40 SRAM macros (``make synth``),
 which is more than one layout run of the OpenROAD flow can take here, so
 ``make pnr`` takes the block through the stock flow unit by unit. Every unit
 runs from one configuration (``syn/pnr/config.mk``, which includes the
@@ -72,27 +72,27 @@ whole block before placement.
 ===========  ==========  ===========
 Unit         Slack in    Slack out
 ===========  ==========  ===========
-host_np      4.786       4.786
-host_resp    2.348       2.348
-dma_rd       5.833       5.833
-dma_post     4.061       3.838
-host_decode  4.196       4.099
-dma_cplgen   3.875       3.875
-cont         5.756       3.477
-host_wq      5.022       4.919
-regs         3.812       3.812
-dma_wr       5.649       5.649
-rx           4.061       4.061
-dma_cplout   3.973       4.610
-host_rd      4.078       4.078
-sched        2.893       4.610
-host_wr      4.877       4.165
-tracker      3.477       2.348
-dma_rdq      3.875       3.875
+host_np      4.079       4.079
+host_resp    2.347       2.347
+dma_rd       5.806       5.806
+dma_post     4.072       3.721
+host_decode  3.763       3.632
+dma_cplgen   3.269       3.269
+cont         5.460       3.508
+host_wq      4.657       4.079
+regs         3.829       3.269
+dma_wr       5.777       5.777
+rx           4.072       4.072
+dma_cplout   3.839       4.779
+host_rd      3.738       3.738
+sched        2.765       4.779
+host_wr      5.086       4.498
+tracker      3.508       2.347
+dma_rdq      3.269       3.269
 ===========  ==========  ===========
 
 Every unit boundary keeps at least 2.3 ns of the 12.5 ns cycle for the wires
-and the clock tree of the layout. The smallest margin, 2.348 ns, is on the
+and the clock tree of the layout. The smallest margin, 2.347 ns, is on the
 path from the completion ring of the tracker through the response unit of
 the host bridge to ``s_axi_rdata``. That path has no flop by design, because
 the last-beat-to-RLAST target needs the ring data at the host port in the
@@ -156,22 +156,22 @@ sub-modules.
 Unit         Module           Run as    Cells   SRAM macros
 ===========  ===============  ========  ======  ===========
 host_np      snd_host_np      sub-unit  1,293   none
-host_resp    snd_host_resp    sub-unit  1,451   none
+host_resp    snd_host_resp    sub-unit  1,465   none
 dma_rd       snd_dma_rd       sub-unit  1,505   8 of 512x32
-dma_post     snd_dma_post     sub-unit  2,406   none
+dma_post     snd_dma_post     sub-unit  2,370   none
 host_decode  snd_host_decode  sub-unit  3,273   none
 dma_cplgen   snd_dma_cplgen   sub-unit  3,442   none
-cont         snd_containment  whole     5,864   none
-host_wq      snd_host_wq      sub-unit  4,532   none
-regs         snd_regs         whole     6,077   none
-dma_wr       snd_dma_wr       sub-unit  9,480   none
-rx           snd_rx_check     whole     12,003  8 of 64x32
+cont         snd_containment  whole     5,861   none
+host_wq      snd_host_wq      sub-unit  4,789   none
+regs         snd_regs         whole     6,330   none
+dma_wr       snd_dma_wr       sub-unit  9,589   none
+rx           snd_rx_check     whole     11,908  8 of 64x32
 dma_cplout   snd_dma_cplout   sub-unit  13,355  none
-host_rd      snd_host_rd      sub-unit  16,056  none
-sched        snd_ds_sched     whole     20,574  4 of 64x32
-host_wr      snd_host_wr      sub-unit  20,921  none
-tracker      snd_cpl_tracker  whole     22,173  4 of 256x32
-dma_rdq      snd_dma_rdq      sub-unit  26,701  none
+host_rd      snd_host_rd      sub-unit  16,945  none
+sched        snd_ds_sched     whole     21,018  4 of 64x32
+host_wr      snd_host_wr      sub-unit  20,959  none
+tracker      snd_cpl_tracker  whole     22,255  4 of 256x32
+dma_rdq      snd_dma_rdq      sub-unit  26,669  none
 ===========  ===============  ========  ======  ===========
 
 The per-port units rx, sched and tracker run with ``PORT`` set to 0, and
@@ -338,7 +338,7 @@ The following misses and limits remain.
   response unit of the host bridge with no flop, by design (section 1). Its
   two halves are laid out in the tracker and host_resp runs, each against
   the 4.0 ns delay of a logic port, and the path as a whole is timed only
-  before placement (+2.348 ns at the slow corner).
+  before placement (+2.347 ns at the slow corner).
 * Every port of a unit is timed against the ideal clock edge while its flops
   sit behind 0.9 to 1.6 ns of clock tree, so an output loses that latency
   from its budget and an input needs about 1 ns of hold delay. The port

@@ -124,10 +124,10 @@ counted as passing ran with the RTL of this revision for their unit
 | Cover points of the test plan hit | all | 169 of 169 | `make coverage` |
 | Proofs decided within their 330 s limit | all | 17 of 17 pass, the slowest in 90 s | `make formal` |
 | Deliberate test bugs killed, proved equivalent or waived | all 33, at most 2 waived | 30 killed, 2 proved, 1 waived | `make mutants` |
-| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.348 ns | `make synth` |
-| Worst setup slack after synthesis, fast corner (1.32 V, cells at -40 C, SRAM macros at -55 C) | 0 ns or more at 12.5 ns | +4.063 ns | `make synth` |
-| Worst setup slack through the ports of any layout unit, slow corner | none | +2.348 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
-| Cells and area after synthesis, 40 SRAM macros included | none | 297,198 cells, 9.40 mm2 | `make synth` |
+| Worst setup slack after synthesis, slow corner (1.08 V, 125 C) | 0 ns or more at 12.5 ns | +2.347 ns | `make synth` |
+| Worst setup slack after synthesis, fast corner (1.32 V, cells at -40 C, SRAM macros at -55 C) | 0 ns or more at 12.5 ns | +4.071 ns | `make synth` |
+| Worst setup slack through the ports of any layout unit, slow corner | none | +2.347 ns (host_resp and tracker, the completion ring read to `s_axi_rdata`) | `make synth` |
+| Cells and area after synthesis, 40 SRAM macros included | none | 302,108 cells, 9.46 mm2 | `make synth` |
 | Synthesized netlist from X, watched outputs (22 control, 20 credit) known from the last reset cycle on | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
 | Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 11 of the 17 units on this revision's RTL. rx routes and meets setup but misses hold by 0.033 ns (slow), and five units changed by this revision have no finished run | `make pnr` |
@@ -183,7 +183,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 | Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time with layout runs at the lowest priority beside them took 90 s and 85 s of their 330 s limit (`make formal`). Beside layout runs of normal priority at a load near 14, `host_shipped` took 309 s to 371 s, and in an earlier `.ci/run` at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
 | Host stall of a held AW | not reached by a test | no test holds an AW at the head of the AW channel for one timeout period, because the host agent starts the next write burst only after the W data of the one before, so the AW form of the host stall timer (`aw_fire`) is not reached (Sanderling-RC Test Plan, section 4.2). Its AR and W forms are reached |
 | Gate step from containment to the AXI pins | proof limit | the gate within 2 cycles is proved at the containment unit's outputs (`cont_bound`, `cont_gate`). The step to the AXI pins is checked by always-on assertions in every simulation and is not proved |
-| Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.348 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
+| Completion ring read to `s_axi_rdata` | timing margin by design | the completion ring's read data reaches `s_axi_rdata` through one multiplexer of the host bridge with no flop, because the last-beat-to-RLAST target needs it in the cycle after the read. It is the worst path of the block, +2.347 ns at the slow corner before placement (`make synth`). The tracker and host_resp layouts time its two halves separately, each against the 4.0 ns delay of a logic port |
 | Yices | tool fault | Yices 2.7.0 answered one bit-vector query wrongly during the proofs, so every proof uses Bitwuzla |
 
 ## Packages
