@@ -155,14 +155,13 @@ one core per run.
 ===============  =======  ===  ====================================================
 Run              Compile  Run  Result
 ===============  =======  ===  ====================================================
-Reset from X     87       93   pass, 42 outputs known at 17 sample points
-Main path        108      351  pass, 1,119 cycles, 3,223 checks, seed 1
+Reset from X     51       40   pass, 42 outputs known at 17 sample points
+Main path        51       154  pass, 1,119 cycles, 3,223 checks, seed 1
 ===============  =======  ===  ====================================================
 
-The runs shared the machine with layout runs and simulations at a load near
-15, so loading the netlist took about a minute and a half of each run, and
-the main-path test simulated about 3 cycles per second. The two runs took
-about 11 minutes.
+The runs shared the machine with layout runs, most at the lowest priority, at
+a load near 15, and the main-path test simulated about 7 cycles per second.
+The two runs took about 5 minutes.
 The SRAM monitor found no cycle that wrote and read one line of a macro
 together, so no read word was set to X, and the path of the memory agent
 that resolves a beat with X in its unused lanes was not taken in this run.

@@ -130,7 +130,7 @@ counted as passing ran with the RTL of this revision for their unit
 | Cells and area after synthesis, 40 SRAM macros included | none | 302,108 cells, 9.46 mm2 | `make synth` |
 | Synthesized netlist from X, watched outputs (22 control, 20 credit) known from the last reset cycle on | all | 42 of 42 | `make gates` |
 | Synthesized netlist, main-path test on both ports | pass | pass, 1,119 cycles, 3,223 checks | `make gates` |
-| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 11 of the 17 units on this revision's RTL. rx routes and meets setup but misses hold by 0.033 ns (slow), and five units changed by this revision have no finished run | `make pnr` |
+| Units laid out by `make pnr` with every net routed, no DRC violation and no negative setup or hold slack at either corner | every unit | 12 of the 17 units on this revision's RTL. The five units changed by this revision's fixes have no finished run on it | `make pnr` |
 
 The formal proofs of the latest `make formal` run (eight at a time, 91 s in
 all, in the CI run of this revision) are given in the following table. Depth is the induction length of a
@@ -177,8 +177,7 @@ built, a test finding not yet fixed, or a limit of the specification.
 
 | Item | Kind | Reason and best figure |
 |---|---|---|
-| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 11 of the 17 units pass `syn/pnr_check.py` on the RTL of this revision with the committed configuration. rx misses hold (next row), and the runs of tracker, host_rd, dma_rdq, host_wr and sched on this revision's RTL had not finished (Sanderling-RC Unit Layouts, sections 4 and 5) |
-| Layout of rx, three attempts | hold miss | attempt 3 routed with no violation and met setup (+0.716 ns slow), and missed hold by 0.033 ns (slow) and 0.002 ns (fast) at a write data pin of a posted-buffer SRAM macro after detailed routing (`make pnr`). Attempt 4, with a hold margin of 0.4 ns at the macro pins of rx, had not finished when this revision was committed |
+| `make pnr` for every unit | not met | the layout runs unit by unit, every unit at full size (the host and DMA bridges as their sub-units). 12 of the 17 units pass `syn/pnr_check.py` on the RTL of this revision with the committed configuration, rx with a hold margin of 0.4 ns at its macro pins. The runs of tracker, host_rd, dma_rdq, host_wr and sched on this revision's RTL had not finished (Sanderling-RC Unit Layouts, sections 4 and 5) |
 | Waits under trigger OFF | limit of the specification | with the trigger OFF a port is never contained, so a device that withholds credits holds that port's requests, and one that leaves every tag value of its port timed out holds its non-posted requests, until its link goes down, and requests to the other port can wait behind them at the head of the AR or AW channel (specification sections 4.5 and 8.2). The host stall bit reports it. ANY_UNCOR (the reset value) and FATAL_ONLY bound every wait |
 | Proof time of `host_shipped` and `sched_chk` | load-dependent margin | in the CI run of this revision, eight proofs at a time with layout runs at the lowest priority beside them took 90 s and 85 s of their 330 s limit (`make formal`). Beside layout runs of normal priority at a load near 14, `host_shipped` took 309 s to 371 s, and in an earlier `.ci/run` at a load near 25 both timed out, which failed `make formal`. A slower or busier CI machine can time them out |
 | Host stall of a held AW | not reached by a test | no test holds an AW at the head of the AW channel for one timeout period, because the host agent starts the next write burst only after the W data of the one before, so the AW form of the host stall timer (`aw_fire`) is not reached (Sanderling-RC Test Plan, section 4.2). Its AR and W forms are reached |
