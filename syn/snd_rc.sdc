@@ -24,6 +24,18 @@ set_input_delay  -min $in_min  -clock clk $data_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
+# Port environment
+# Every data input is driven by sg13g2_buf_4, a mid-strength buffer that
+# stands for the output driver of the neighbouring unit, so each input pin
+# is timed with a real transition and its first cell is sized for it. The clock input is left ideal until clock tree synthesis.
+# Every output drives 10 fF, the inputs of a few cells of the receiving unit
+# and a short wire (Metal2 has about 0.17 fF per um), so each output driver
+# is sized for a load and its transition and capacitance are checked.
+set port_driver sg13g2_buf_4
+set port_load   0.010
+set_driving_cell -lib_cell $port_driver -pin X $data_inputs
+set_load $port_load [all_outputs]
+
 # Register inputs of a layout unit
 # The ports that the layout configuration names in PNR_REG_INPUTS are wired
 # straight to a flop of their source (a configuration field, the timer tick,
