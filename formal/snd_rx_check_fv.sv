@@ -301,7 +301,6 @@ module snd_rx_check_fv
       // Class register and pipeline framing
       `SND_FV_WINDOW (decode_ok(u_rx.tlp));
       `SND_FV_WINDOW (rx_open == u_rx.pin_open_q);
-      `SND_FV_WINDOW (link_up_q == u_rx.link_up_q);
       `SND_FV_WINDOW (!u_rx.s1_valid || link_up_q);
       `SND_FV_WINDOW (!u_rx.pin_open_q || link_up_q);
       `SND_FV_WINDOW (!u_rx.s1_open_q || link_up_q || link_up_qq);
@@ -321,7 +320,7 @@ module snd_rx_check_fv
 
 `ifdef SND_FV_RX_BALANCE
       // Credits held by the partner, with the TLP counted but not yet ended
-      if (u_rx.link_up_q) begin
+      if (link_up_q) begin
         assert (FC_HDR_W'(u_rx.fc_ph_alloc - u_rx.ph_rcvd + FC_HDR_W'(u_rx.ph_used) + ph_pending) ==
                 PH_ADV);
         assert (FC_DATA_W'(u_rx.fc_pd_alloc - u_rx.pd_rcvd + FC_DATA_W'(u_rx.pd_used) + pd_pending) ==
@@ -353,9 +352,9 @@ module snd_rx_check_fv
   always_comb begin
     if (started && rst_n) begin
       cover (u_rx.ph_used == PH_W'(POST_HDRS));
-      cover (u_rx.link_up_q && (u_rx.ph_rcvd == u_rx.fc_ph_alloc));
+      cover (link_up_q && (u_rx.ph_rcvd == u_rx.fc_ph_alloc));
       cover (u_rx.err.err[ERR_RX_OVERFLOW]);
-      cover (freed_write && (u_rx.ph_used == '0) && u_rx.link_up_q);
+      cover (freed_write && (u_rx.ph_used == '0) && link_up_q);
     end
   end
 `endif

@@ -45,8 +45,6 @@ module snd_rx_check
   localparam int TOTAL_W = PAYLOAD_DW_W + 1;
 
   // Framing
-  logic                                   link_up_q;
-  logic                                   link_rise;
   logic                                   take;
   logic                                   pin_open_q;
 
@@ -147,16 +145,13 @@ module snd_rx_check
   // ===========================================================================
   // The containment unit keeps link_up high on a contained port until dl_up
   // falls, so its TLPs are still taken and dropped.
-  assign rx.ready  = ctl.link_up && rst_n;
-  assign take      = rx.valid && rx.ready && (rx.sop || pin_open_q);
-  assign link_rise = ctl.link_up && !link_up_q;
+  assign rx.ready = ctl.link_up && rst_n;
+  assign take     = rx.valid && rx.ready && (rx.sop || pin_open_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      link_up_q  <= 1'b0;
       pin_open_q <= 1'b0;
     end else begin
-      link_up_q <= ctl.link_up;
       if (!ctl.link_up) begin
         pin_open_q <= 1'b0;
       end else if (take) begin
@@ -329,8 +324,10 @@ module snd_rx_check
   assign nph_return     = last && tlp.np_fc && !request_pass;
   assign free_counts    = ctl.link_up;
 
+  // Counters rest at their initial values while the port is down, so they
+  // are valid in the cycle that RX ready rises.
   always_ff @(posedge clk) begin
-    if (!rst_n || link_rise) begin
+    if (!rst_n || !ctl.link_up) begin
       fc_ph_alloc  <= PH_ADV;
       fc_pd_alloc  <= PD_ADV;
       fc_nph_alloc <= ADV_NPH;

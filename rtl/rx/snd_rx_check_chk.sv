@@ -18,7 +18,6 @@ module snd_rx_check_chk
     input logic clk,
     input logic rst_n,
     input logic link_up,
-    input logic link_up_q,
     input logic active,
 
     input logic rx_valid,
@@ -62,6 +61,7 @@ module snd_rx_check_chk
 
   localparam int SLOT_W = $clog2(HDRS) + 1;
 
+  logic                 link_up_q;
   logic                 rxc_open;
   logic [   SLOT_W-1:0] shown;
   logic [ FC_HDR_W-1:0] np_held;
@@ -79,10 +79,12 @@ module snd_rx_check_chk
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rxc_open <= 1'b0;
-      shown    <= '0;
-      np_held  <= '0;
+      link_up_q <= 1'b0;
+      rxc_open  <= 1'b0;
+      shown     <= '0;
+      np_held   <= '0;
     end else begin
+      link_up_q <= link_up;
       if (rxc_valid) begin
         rxc_open <= !rxc_eop;
       end
@@ -205,12 +207,24 @@ module snd_rx_check_chk
   a_npd_balance :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> npd_alloc - npd_rcvd == ADV_NPD);
 
+  // Advertised values from the cycle in which RX ready rises
+  a_alloc_at_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (link_up && !link_up_q) |->
+      (ph_alloc == PH_ADV) && (pd_alloc == PD_ADV) && (nph_alloc == ADV_NPH) && (npd_alloc == ADV_NPD));
+
 `else
   // Immediate forms of the credit invariant for SymbiYosys
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (ph_used <= PH_W'(HDRS));
       assert (pd_used <= PD_W'(HALVES));
+      if (link_up && !link_up_q) begin
+        assert (ph_alloc == PH_ADV);
+        assert (pd_alloc == PD_ADV);
+        assert (nph_alloc == ADV_NPH);
+        assert (npd_alloc == ADV_NPD);
+      end
       if (settled) begin
         assert (ph_balance == PH_ADV);
         assert (pd_balance == PD_ADV);
@@ -229,7 +243,6 @@ bind snd_rx_check snd_rx_check_chk #(
     .clk        (clk),
     .rst_n      (rst_n),
     .link_up    (ctl.link_up),
-    .link_up_q  (link_up_q),
     .active     (ctl.active),
     .rx_valid   (rx.valid),
     .rx_ready   (rx.ready),
