@@ -66,6 +66,7 @@ module snd_containment
     logic                                       link_disable_d;
     logic                                       link_up_q;
     logic                                       gate_q;
+    logic                                       contained_q;
     logic                                       active_q;
     logic                                       flush_q;
     logic                                       seen_low_q;
@@ -181,6 +182,7 @@ module snd_containment
         release_q      <= 1'b0;
         link_up_q      <= 1'b0;
         gate_q         <= 1'b1;
+        contained_q    <= 1'b0;
         active_q       <= 1'b0;
         flush_q        <= 1'b0;
       end else begin
@@ -191,6 +193,7 @@ module snd_containment
         release_q      <= release_d;
         link_up_q      <= dl_up[p] && (link_up_q || enter_normal);
         gate_q         <= state_d != PST_NORMAL;
+        contained_q    <= state_d == PST_CONTAINED;
         active_q       <= state_d == PST_NORMAL;
         flush_q        <= (state_q == PST_NORMAL) && (state_d != PST_NORMAL);
       end
@@ -203,6 +206,7 @@ module snd_containment
     assign ctl[p].link_up         = link_up_q;
     assign ctl[p].active          = port_active[p];
     assign ctl[p].gate            = port_gate[p];
+    assign ctl[p].contained       = contained_q;
     assign ctl[p].flush           = port_flush[p];
     assign link_disable[p]        = link_disable_q;
     assign csr.state[p]           = state_q;

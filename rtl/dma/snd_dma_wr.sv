@@ -11,6 +11,7 @@ module snd_dma_wr
     input logic rst_n,
 
     input logic [NUM_PORTS-1:0] gate,
+    input logic [NUM_PORTS-1:0] contained,
 
     // Write commands per port
     input  logic    [NUM_PORTS-1:0] cmd_valid,
@@ -354,11 +355,12 @@ module snd_dma_wr
   assign b_take = m_axi_bvalid && m_axi_bready;
   assign b_port = m_axi_bid;
 
+  // Errors of a contained port are dropped, and those of a draining port count
   always_comb begin
     resp_valid         = '0;
     resp_error         = '0;
     resp_valid[b_port] = b_take;
-    resp_error[b_port] = b_take && (m_axi_bresp != 2'b00) && !gate[b_port];
+    resp_error[b_port] = b_take && (m_axi_bresp != 2'b00) && !contained[b_port];
   end
 
 endmodule

@@ -74,6 +74,7 @@ module snd_us_dma
   // Port signals
   // ===========================================================================
   logic     [    NUM_PORTS-1:0]                  gate;
+  logic     [    NUM_PORTS-1:0]                  contained;
   logic     [    NUM_PORTS-1:0]                  flush;
   logic     [    NUM_PORTS-1:0]                  active;
 
@@ -165,6 +166,7 @@ module snd_us_dma
   // ===========================================================================
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_if
     assign gate[p]          = ctl[p].gate;
+    assign contained[p]     = ctl[p].contained;
     assign flush[p]         = ctl[p].flush;
     assign active[p]        = ctl[p].active;
     assign ctl[p].drained   = drained[p];
@@ -241,6 +243,7 @@ module snd_us_dma
       .clk          (clk),
       .rst_n        (rst_n),
       .gate         (gate),
+      .contained    (contained),
       .cmd_valid    (wr_cmd_valid),
       .cmd          (wr_cmd),
       .cmd_taken    (wr_cmd_taken),

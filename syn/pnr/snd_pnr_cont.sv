@@ -18,6 +18,7 @@ module snd_pnr_cont
     output logic [NUM_PORTS-1:0] ctl_link_up,
     output logic [NUM_PORTS-1:0] ctl_active,
     output logic [NUM_PORTS-1:0] ctl_gate,
+    output logic [NUM_PORTS-1:0] ctl_contained,
     output logic [NUM_PORTS-1:0] ctl_flush,
     input  logic [NUM_PORTS-1:0] ctl_drained,
 
@@ -90,6 +91,7 @@ module snd_pnr_cont
     assign ctl_link_up[port]         = ctl[port].link_up;
     assign ctl_active[port]          = ctl[port].active;
     assign ctl_gate[port]            = ctl[port].gate;
+    assign ctl_contained[port]       = ctl[port].contained;
     assign ctl_flush[port]           = ctl[port].flush;
     assign ctl[port].drained         = ctl_drained[port];
 
