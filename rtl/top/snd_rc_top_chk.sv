@@ -744,8 +744,9 @@ module snd_rc_top_chk
       end
     end
 
-    // link_disable may fall only after dl_up has been seen low while it was
-    // high, so each hold-down spans a real retrain.
+    // link_disable may fall only after dl_up has been low in or after the
+    // cycle that raised it, so each hold-down spans a real retrain. The low of
+    // a surprise link down is in the raising cycle itself.
     logic dl_low_seen;
     logic reset_seen;
 
@@ -754,7 +755,7 @@ module snd_rc_top_chk
       if (!rst_n) begin
         dl_low_seen <= (reset_seen & dl_low_seen) | !dl_up[port];
       end else if (!link_disable[port]) begin
-        dl_low_seen <= 1'b0;
+        dl_low_seen <= !dl_up[port];
       end else begin
         dl_low_seen <= dl_low_seen | !dl_up[port];
       end
