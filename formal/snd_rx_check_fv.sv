@@ -301,10 +301,21 @@ module snd_rx_check_fv
       // Class register and pipeline framing
       `SND_FV_WINDOW (decode_ok(u_rx.tlp));
       `SND_FV_WINDOW (rx_open == u_rx.pin_open_q);
+      `SND_FV_WINDOW (link_up_q == u_rx.u_rx_check_chk.link_up_q);
       `SND_FV_WINDOW (!u_rx.s1_valid || link_up_q);
       `SND_FV_WINDOW (!u_rx.pin_open_q || link_up_q);
       `SND_FV_WINDOW (!u_rx.s1_open_q || link_up_q || link_up_qq);
       `SND_FV_WINDOW (!u_rx.s1_valid || (u_rx.s1_sop != u_rx.s1_open_q));
+      if (!link_up_q) begin
+        `SND_FV_WINDOW (u_rx.fc_ph_alloc == PH_ADV);
+        `SND_FV_WINDOW (u_rx.fc_pd_alloc == PD_ADV);
+        `SND_FV_WINDOW (u_rx.fc_nph_alloc == ADV_NPH);
+        `SND_FV_WINDOW (u_rx.fc_npd_alloc == ADV_NPD);
+        `SND_FV_WINDOW (u_rx.ph_rcvd == '0);
+        `SND_FV_WINDOW (u_rx.pd_rcvd == '0);
+        `SND_FV_WINDOW (u_rx.nph_rcvd == '0);
+        `SND_FV_WINDOW (u_rx.npd_rcvd == '0);
+      end
       if (link_up_q || !link_up_qq) begin
         `SND_FV_WINDOW (u_rx.pin_open_q == (u_rx.s1_valid ? !u_rx.s1_eop : u_rx.s1_open_q));
       end
