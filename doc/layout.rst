@@ -13,7 +13,10 @@ synthesis configuration) and the synthesis constraints (``syn/snd_rc.sdc``).
 These give an 80 MHz clock, separate minimum and maximum delays on every
 input and output, and the slow (1.08 V, 125 C) and fast (1.32 V, -40 C,
 with the SRAM macros at -55 C) corners. A logic port gets 4.0 ns of maximum delay and 0.5 ns of minimum
-delay. An input wired straight to a flop of its source, or through one gate,
+delay. Every data input is driven by an ``sg13g2_buf_4`` cell and every
+output drives a load of 10 fF, so the transition and capacitance of every
+port are checked and the cells at the ports are sized for them. The clock
+input is ideal until clock tree synthesis. An input wired straight to a flop of its source, or through one gate,
 gets a maximum input delay of 1.5 ns, the delay of a register output and a
 wire across the die. These register inputs are listed per unit in the
 configuration. They are the configuration fields and timer tick of the
