@@ -203,23 +203,24 @@ headers and 12 for data. A data credit is 16 bytes.
 
 The block advertises the fixed credits in the following table. The
 ``fc_*_alloc`` outputs are the cumulative CREDITS_ALLOCATED counters that an
-UpdateFC would carry. They start at the advertised value when the port comes
-up and advance when space is freed. The link model must keep the partner
-within them, and a TLP beyond them is a Receiver Overflow (section 9).
+UpdateFC would carry. They hold the advertised values from the cycle in
+which RX ``ready`` rises (section 9.3) and advance when space is freed. The
+link model must keep the partner within them, and a TLP beyond them is a
+Receiver Overflow (section 9).
 
-====== =========== ========================================================
-Type   Advertised  Returned when
-====== =========== ========================================================
-PH     16          the posted TLP (a MemWr or an INTx message) has left the
-                   posted RX buffer, or at once for a dropped TLP or
-                   another message
-PD     128         with its PH
-NPH    32          the request's last completion has been handed to the
-                   scheduler, or at once for a dropped request
-NPD    8           at the request's last beat (NP data is never stored)
-CplH   infinite    not counted
-CplD   infinite    not counted
-====== =========== ========================================================
+====== ============ =======================================================
+Type   Advertised   Returned when
+====== ============ =======================================================
+PH     16           the posted TLP (a MemWr or an INTx message) has left
+                    the posted RX buffer, or at once for a dropped TLP or
+                    another message
+PD     128          with its PH
+NPH    32           the request's last completion has been handed to the
+                    scheduler, or at once for a dropped request
+NPD    8            at the request's last beat (NP data is never stored)
+CplH   0 (infinite) not counted
+CplD   0 (infinite) not counted
+====== ============ =======================================================
 
 A TLP is counted by its Type field, so a known Type under a header format
 that PCIe does not define for it is malformed and still returns the P or
@@ -267,14 +268,14 @@ memory window hit                             MRd or MemWr on that port
 no hit                                        DECERR, no TLP
 ============================================  ============================
 
-A request to a port that is not in the normal state (section 9.3) is
-answered at once without a TLP, with the port's contained response. The
-contained response is SLVERR for reads and writes, or, with RESP_ONES set,
-all-ones data with OKAY and B OKAY.
+A request that leaves the head of its channel (section 4.5) while its port
+is not in the normal state (section 9.3) is answered without a TLP, with the
+port's contained response. The contained response is SLVERR for reads and
+writes, or, with RESP_ONES set, all-ones data with OKAY and B OKAY.
 
-Local answers (SLVERR, DECERR, all-ones and answers for a port that is not
-up) are returned after the whole request has been taken, so a write's B
-follows its WLAST.
+Local answers (SLVERR, DECERR, all-ones and the contained response given at
+the head of the channel) are returned after the whole request has been
+taken, so a write's B follows its WLAST.
 
 4.2 Host writes
 ---------------
@@ -297,14 +298,15 @@ A one-DW TLP has its enables as first BE and 0000 as last BE. The rule is
 deterministic, so the TLPs a burst gives are exactly specified.
 
 B is returned OKAY once the last TLP of the burst is in the port's P queue,
-before it is sent (an early B). B responses of one port leave in request
-order, and a port can owe 17 of them (16 in its write-order queue and one
-at the B channel). An AW waits only when its port's P queue or write-order
-queue (16 entries) is full, when its ID is busy elsewhere (section 4.5), or
-when five AWs of either port or of local answers have been taken whose W
-data has not all arrived. W data is taken into a write stage ahead of the
-P queues and waits there for P queue space (1 KB and 16 TLPs per port), and
-W waits at the pins once that stage is full.
+before it is sent (an early B). The B responses of the writes a port takes
+leave in request order, and local answers keep order only among themselves. A
+port can owe 17 B responses (16 in its write-order queue and one at the B
+channel). An AW waits only when its port's P queue or write-order queue (16
+entries) is full, when its ID is busy elsewhere (section 4.5), or when five
+AWs, the one at the head of the channel included, of either port or of local
+answers have been taken whose W data has not all arrived. W data is taken into
+a write stage ahead of the P queues and waits there for P queue space (1 KB
+and 16 TLPs per port), and W waits at the pins once that stage is full.
 
 A CfgWr is non-posted. Its B waits for the completion and is OKAY for
 successful completion, OKAY for UR (the write is dropped, as for an
@@ -317,7 +319,9 @@ A read burst covers the bytes from its address up to the end of its last
 beat, where the beats are at the address aligned to the beat size plus
 multiples of the beat size. The burst becomes MRd TLPs split at MRRS-aligned
 PCIe addresses, each with the enables of its first and last DW. Each read
-takes one entry of the port's read table (16 entries). A port may owe at most
+takes one entry of the port's read table (16 entries). With RREADY low the
+AR channel takes 18 reads of one port: 16 in its read table, one whose last
+beat waits at R, and one at the head of the channel. A port may owe at most
 60 R beats in all, so an AR waits while its port's owed beats plus its own
 beats would exceed 60. An AR of more than 60 beats is taken only when its
 port owes nothing, and then its own length bounds the containment answer of
@@ -337,7 +341,8 @@ only when both fit within the cap. The ring use of a port is thus bounded at
 The lines in use plus the lines of the MRd being issued never exceed 129.
 
 R beats carry the data of the MRd that covers their address, at the address
-lanes. The R beats of one port leave in request order. R beats of the two
+lanes. The R beats of the reads a port takes leave in request order, and
+local answers keep order only among themselves. R beats of the two
 ports and of local answers are interleaved beat by beat, but a burst of at
 most two beats keeps the channel from its first beat to RLAST. A port whose
 requests are being answered after containment or link down takes two beats
@@ -360,7 +365,8 @@ there is not routed. A bus above the secondary bus and up to the subordinate
 bus gives a Type 1 request. Bus 0 and every other bus are not routed. The
 request's byte enables are the strobes (write) or the bytes of the beat
 (read) inside the addressed DW. A configuration write with no strobe set
-sends no TLP and is answered OKAY. R data carries the DW in its address lanes.
+sends no TLP and is answered OKAY when its port is normal. R data carries
+the DW in its address lanes.
 
 A configuration completion is matched by requester ID and tag only. Its
 completer ID is not checked, because a function that has not yet received a
@@ -370,10 +376,11 @@ answers for absent devices with its own ID.
 A completion with CRS status is never final. With CRS_VIS set for the port,
 a read whose enables cover both Vendor ID bytes (register 0, bytes 0 and 1)
 returns 0001h in those bytes and all-ones in the others. Every other CRS
-completion makes the block re-issue the request with a new tag after at least
-one 1 us tick, up to CRS_RETRY times, after which the request is answered as
-UR. The ID stays busy meanwhile. A configuration read answered UR returns
-all-ones with OKAY.
+completion makes the block re-issue the request with a new tag at the first
+1 us tick after it has become the oldest read or write of its port, up to
+CRS_RETRY times, after which the request is answered as UR. The ID stays
+busy meanwhile. A configuration read answered UR returns all-ones with OKAY,
+and one answered CA, poisoned or timed out fails with SLVERR.
 
 4.5 Host ordering
 -----------------
@@ -382,10 +389,10 @@ An AXI ID may be outstanding to only one destination at a time: port 0, port
 1 or a local answer. An AR or AW whose ID is outstanding elsewhere waits until
 that destination has answered it. The AR and AW channels each take a request
 at the pins into a register, which is the head of the channel, so a request
-waits there after its handshake and holds the next one at the pins. An AR waits otherwise only for a full read
-table or the owed-beat cap, and an AW only for a full P queue or
-write-order queue, or for the W data of the five AWs taken before it
-(section 4.2).
+waits there after its handshake and holds the next one at the pins. An AR
+waits otherwise only for a full read table or the owed-beat cap, and an AW
+only for a full P queue or write-order queue, or while the four AWs taken
+before it still lack W data (section 4.2).
 
 A host request held at the head of the AR or AW channel because of one port,
 or W data held for that port's P queue space, for one completion timeout
@@ -401,10 +408,12 @@ over the whole burst and is not restarted by progress, so W data held with
 breaks raises the error at the tick that finds it held for the time
 numbered CTO plus one. A wait raises host stall once. When CTO is lowered
 below the time a transmit or host stall wait has already counted, the error
-is raised at the next tick. Host stall is fatal, so the wait ends within
-about one timeout period unless the port's trigger is off. With the trigger
-off the block gives no such bound, and requests to the other port can wait
-behind the held request.
+is raised at the next tick.
+
+Requests to the other port can wait behind the held request under every
+trigger. Host stall is fatal, so under ANY_UNCOR and FATAL_ONLY they wait at
+most one completion timeout period of the held port and one tick. With the
+trigger off the block gives no such bound.
 
 The outcomes where host requests meet are given in the following table.
 
@@ -474,14 +483,15 @@ unsupported request, and it never reaches memory.
 
 The posted TLPs released by the receive checker are counted per port
 (post_seq). They retire strictly in arrival order and are counted again
-(post_retired). A MemWr is done at its BRESP and an INTx message when it has
-been applied. A done TLP retires only after every older one. A dropped TLP is
-never counted, so a poisoned or malformed write can neither hold the count
-back nor move it. The counters are 8 bits wide and compared modulo 256, which
-covers the 48 posted TLPs that can be outstanding per port (16 in the buffer
-and 32 writes on the memory port). Link down does not reset them. The drain
-that follows a containment or link down retires every released TLP of the
-port, so post_retired equals post_seq when the drain ends.
+(post_retired). A MemWr is done at its BRESP, an INTx message when it has been
+applied and an MSI when the interrupt stream takes it. A done TLP retires only
+after every older one. A dropped TLP is never counted, so a poisoned or
+malformed write can neither hold the count back nor move it. The counters are
+8 bits wide and compared modulo 256, which covers the 48 posted TLPs that can
+be outstanding per port (16 in the buffer and 32 writes on the memory port).
+Link down does not reset them. The drain that follows a containment or link
+down retires every released TLP of the port, so post_retired equals post_seq
+when the drain ends.
 
 6.3 Fences
 ----------
@@ -489,8 +499,9 @@ port, so post_retired equals post_seq when the drain ends.
 A completion toward the host, a device MRd, an MSI and an INTx message each
 take a stamp on arrival and wait until post_retired has reached it. The stamp
 is post_seq at the TLP's last beat. With IDO_EN set and the TLP's IDO bit set,
-the stamp comes from an 8-entry table indexed by the requester's function
-number, holding the last post_seq of any posted TLP from a requester that maps
+the stamp comes from an 8-entry table indexed by the function number of the
+TLP's source (the Requester ID of a posted TLP or MRd and the Completer ID of
+a completion), holding the last post_seq of any posted TLP whose source maps
 there. An entry that post_retired has passed is cleared and then imposes no
 wait. With RO_EN set, a completion with its RO bit set does not wait at all.
 An MSI always waits. Each waiting entry keeps a sticky bit that is set when
@@ -530,7 +541,9 @@ A device MRd enters its port's 32-entry read ring, which is the store behind
 the 32 NPH credits. The read waits for its fence (section 6.3) and is then
 issued as AXI reads of at most 512 bytes inside 512-byte aligned regions.
 Each AXI read owns one 512-byte staging slot (16 per port) and uses the slot
-number as ARID.
+number as ARID. A slot is released only after every completion that reads
+from it has read its data, so every byte sent before a CA completion is
+memory's.
 
 Completions of one port are sent in request order, and the completions of one
 request in address order. Each completion ends at the largest RCB boundary
@@ -547,12 +560,16 @@ Request                                     Answer
 zero-length read (length 1, no byte         after the fence, one CplD with one
 enabled)                                    DW, byte count 1, no AXI read
 RRESP not OKAY on any beat of the request   one Cpl with status CA for the
-                                            bytes not yet sent, CA error logged
+                                            bytes not yet sent, with the lower
+                                            address of the first of them, CA
+                                            error logged
 address at or above 2^40, MRd inside the    one Cpl with status UR, byte count
-doorbell range, I/O, configuration, locked  of the remaining request (4 for
-read, atomic                                non-memory requests), lower address
-                                            0, UR error logged. A locked read
-                                            is answered with a CplLk
+doorbell range, I/O, configuration, locked  of the remaining request (the
+read, atomic                                operand size for an AtomicOp, 4
+                                            for I/O and configuration
+                                            requests), lower address 0, UR
+                                            error logged. A locked read is
+                                            answered with a CplLk
 ==========================================  ===================================
 
 A request's NPH credit returns when its last completion has been handed to
@@ -582,29 +599,31 @@ two device writes to one address                    memory holds the later
 
 Each port has tag values 0 to 31, at most 16 in flight, reused as late as
 possible. A completion is checked in two steps. On its first beat the tag and
-requester ID are looked up. A completion whose tag is not in flight or whose
-requester ID is not the port's is an unexpected completion and is dropped.
-At its last beat it is accepted if its byte count, lower address and length
-agree with what the request still expects, and a mismatch is a malformed TLP.
-A completion that is not the last of its request must end on an RCB
-boundary. A configuration completion must carry byte count 4 and lower
-address 0, and a successful one must be CplD for a read and Cpl for a write.
-A completion with a status other than successful ends its request without
-these checks, and a reserved status is taken as UR. A locked completion, or
-one whose tag field is above 31, is unexpected.
+requester ID are looked up. A completion whose tag belongs to no request that
+has been sent on TX and has not ended, or whose requester ID is not the
+port's, is an unexpected completion and is dropped. At its last beat it is
+accepted if its byte count, lower address and length agree with what the
+request still expects, and a mismatch is a malformed TLP. A completion that is
+not the last of its request must end on a 64-byte boundary, the least RCB of a
+completer, whatever the port's RCB field. A configuration completion must
+carry byte count 4 and lower address 0, and a successful one must be CplD for
+a read and Cpl for a write. A completion with a status other than successful
+ends its request without these checks, and a reserved status is taken as UR. A
+locked completion, or one whose tag field is above 31, is unexpected.
 
 8.2 Completion timeout
 ----------------------
 
 A request's timer starts when its first beat is accepted on TX and expires
-after the port's CTO value in 1 us ticks plus one tick. The tick is 80 core
-cycles. A timer therefore fires no earlier than its programmed value and no
-more than one tick after it. A timer expires in the cycle of the tick that
-reaches its deadline. A completion whose last beat is on RX in that cycle is
-accepted and the timer never fires, and a completion whose last beat comes
-later is dropped as unexpected, so the request ends exactly once. An expired
-request fails with SLVERR and logs a completion timeout. Its release still
-waits for the write fence of any completion accepted before it.
+after the port's CTO value at the time its first beat is accepted, in 1 us
+ticks, plus one tick. The tick is 80 core cycles. A timer therefore fires no
+earlier than its programmed value and no more than one tick after it. A timer
+expires in the cycle of the tick that reaches its deadline. A completion whose
+last beat is on RX in that cycle is accepted and the timer never fires, and a
+completion whose last beat comes later is dropped as unexpected, so the
+request ends exactly once. An expired request fails with SLVERR and logs a
+completion timeout. Its release still waits for the write fence of any
+completion accepted before it.
 
 A tag value that timed out is kept out of use until its port's link goes
 down, so that a late completion is dropped as unexpected, however late it
@@ -673,7 +692,9 @@ Bit  Error                Class         Action
                                         at or above 2^40 dropped, header
                                         logged
 10   completer abort      non-fatal     CA completion sent, header logged
-11   memory write error   non-fatal     BRESP not OKAY, write retired
+11   memory write error   non-fatal     BRESP not OKAY, write retired, also
+                                        while the port drains after a link
+                                        down
 12   ERR_NONFATAL         non-fatal     header logged
      message
 13   ERR_COR message      correctable   header logged
@@ -702,15 +723,16 @@ passed every check. Every AW already issued gets its full W burst, and W
 beats of the contained port not yet presented carry no strobe.
 
 A contained port drops every further RX TLP and returns its credits, raises
-``link_disable``, and ends every outstanding tag. Completions for device
-reads of the port that have not started on TX are discarded. Every
-outstanding host request to the port is then answered once with the
-contained response (section 4.1). Queued non-posted requests and queued
-posted writes are discarded. A host write answered this way is never sent,
-also when its W data arrives after the port is up again, and its B waits
-until the write path holds nothing more of it. BRESPs and read data of the port still
-outstanding on the memory port are taken and dropped, and their IDs and
-slots stay busy until then.
+``link_disable``, and ends every outstanding tag. Completions for device reads
+of the port that have not started on TX are discarded. Every outstanding host
+request to the port is then answered once with the contained response (section
+4.1). Queued non-posted requests and queued posted writes are discarded, and
+no TLP of the port starts on TX from cycle d+2 on. A host write answered this
+way is never sent, also when its W data arrives after the port is up again,
+and its B waits until the write path holds nothing more of it. BRESPs and read
+data of the port still outstanding on the memory port are taken and dropped,
+and their IDs and slots stay busy until then. Only the BRESPs of a contained
+port are dropped without reporting a memory write error.
 
 9.3 Port states
 ---------------
@@ -728,22 +750,24 @@ DRAINING (3)   link went down without containment, memory side draining
 =============  ============================================================
 
 ``link_disable`` is high after reset, after a containment and after a link
-down. It falls once all of the following hold: ``dl_up`` has been seen low
-since, the port's memory drain has ended, and, for a contained port, software
-has written the port's release bit. A release written while the port is
-contained, before the other conditions hold, is remembered, and a release
-written in any other state is ignored. An error of the trigger's classes on
-a port that is down or draining makes it contained.
+down. It falls once all of the following hold: ``dl_up`` has been low in or
+after the cycle that raised ``link_disable``, the port's memory drain has
+ended, and, for a contained port, software has written the port's release bit.
+A release written while the port is contained, before the other conditions
+hold, is remembered, and a release written in any other state is ignored. An
+error of the trigger's classes on a port that is down or draining, a memory
+write error of the drain included, makes it contained.
 
 The port comes up one cycle after ``dl_up`` is high while ``link_disable`` is
 low, whichever of the two changed last. Coming up means the state becomes
-NORMAL, the credits start again from their initial values (section 3.2), RX
-``ready`` rises and TX may send. A link model may
-raise ``dl_up`` again while ``link_disable`` is still high, for example a link
-that retrains before software releases the port. That rise neither ends the
-hold-down nor brings the port up, and RX ``ready`` stays low. When
-``link_disable`` then falls with ``dl_up`` already high, the port comes up
-with the same actions as on a rising ``dl_up``, so one release is enough.
+NORMAL, RX ``ready`` rises, the credits start again from their initial values,
+with ``fc_*_alloc`` at them from the same cycle (section 3.2), and TX may
+send. A link model may raise ``dl_up`` again while ``link_disable`` is still
+high, for example a link that retrains before software releases the port. That
+rise neither ends the hold-down nor brings the port up, and RX ``ready`` stays
+low. When ``link_disable`` then falls with ``dl_up`` already high, the port
+comes up with the same actions as on a rising ``dl_up``, so one release is
+enough.
 
 ``dl_up`` falling while the port is NORMAL and ``link_disable`` is low is a
 surprise link down. It is a fatal error, and the port is flushed and drained
@@ -806,7 +830,8 @@ Offset  Name             Access  Fields                                      Res
 ======  ===============  ======  ==========================================  ===============
 0x00    CTRL             RW      [0] MPS (0: 128 B, 1: 256 B), [2:1] MRRS    0000_0004h
                                  (0: 128 B, 1: 256 B, 2 and 3: 512 B),
-                                 [3] RCB (0: 64 B, 1: 128 B), [4] RO_EN,
+                                 [3] RCB (0: 64 B, 1: 128 B), the boundary
+                                 of the completions sent, [4] RO_EN,
                                  [5] IDO_EN, [6] CRS_VIS, [9:8] TRIGGER
                                  (0: ANY_UNCOR, 1: FATAL_ONLY, 2 and 3:
                                  OFF), [10] RESP_ONES
@@ -842,28 +867,30 @@ The C header ``sw/snd_rc_regs.h`` gives the same map to software.
 11. Reset and Link Down
 =======================
 
-``rst_n`` resets all control state of the block. From the first rising
-edge of ``clk`` at which it is low, every valid and ready output is low, no
-port accepts a transfer, and PREADY is low. Outstanding AXI transactions
-are abandoned, so the system resets its interconnect together with the
-block. Because the link model keeps its own
-state, ``rst_n`` also acts as a link down of both ports. ``link_disable``
-comes out of reset high, and the PCIe ports come up as described in
-section 9.3. The host and register ports accept transfers in the first cycle
-after ``rst_n`` rises, and a host request to a port that is not yet up is
-answered at once with the contained response of that port (SLVERR after
+``rst_n`` resets all control state of the block. From the first rising edge of
+``clk`` at which it is low, every valid and ready output is low, no port
+accepts a transfer, and PREADY is low. Outstanding AXI transactions are
+abandoned, so the system resets its interconnect together with the block.
+Because the link model keeps its own state, ``rst_n`` also acts as a link down
+of both ports. ``link_disable`` comes out of reset high, and the PCIe ports
+come up as described in section 9.3. AR, AW and the register port accept a
+transfer in the first cycle after ``rst_n`` rises, and W accepts data from the
+third. A host request that leaves the head of its channel while its port is
+not yet up is answered with the contained response of that port (SLVERR after
 reset).
 
-RX ``ready`` is high while the port is up, which is from the cycle in which
-it comes up (section 9.3) until ``dl_up`` falls or the block is reset. A
-contained port stays up while its link does, so that its TLPs are taken and
-dropped. After a reset RX ``ready`` stays low until the port has come up
-again, and RX beats before the first ``sop`` are dropped.
+RX ``ready`` is high while the port is up, which is from the cycle in which it
+comes up (section 9.3) until the cycle after ``dl_up`` falls or until the
+block is reset. A contained port stays up while its link does, so that its
+TLPs are taken and dropped. After a reset RX ``ready`` stays low until the
+port has come up again, and RX beats before the first ``sop`` are dropped.
 
-A link down of one port resets that port's transaction-layer state. Its
-queued requests are discarded, its outstanding host requests are answered
-with the contained response, its tags end, and its credits start again when
-the link returns. The other port is not affected.
+A link down of one port resets that port's transaction-layer state. Its queued
+requests are discarded, its outstanding host requests are answered with the
+contained response, its tags end, and its credits start again when the link
+returns. Under any trigger the port's device TLPs not yet presented at AXI are
+discarded, and the W beats of an issued AW that are not yet presented carry no
+strobe, as in a containment. The other port is not affected.
 
 The link model takes no TX beat while ``dl_up`` is low. The TLP held on TX
 when a port's link goes down belongs to the old link, so the block withdraws
