@@ -54,7 +54,6 @@ module snd_cpl_tracker
   // Port modes and tick count
   // ===========================================================================
   logic [       15:0] req_id;
-  rcb_e               rcb;
   logic               crs_vis;
   logic [  CTO_W-1:0] cto_us;
   logic [  SEQ_W-1:0] retired;
@@ -62,7 +61,6 @@ module snd_cpl_tracker
   logic [TIMER_W-1:0] next_deadline;
 
   assign req_id        = cfg.port[PORT].req_id;
-  assign rcb           = cfg.port[PORT].rcb;
   assign crs_vis       = cfg.port[PORT].crs_vis;
   assign cto_us        = cfg.port[PORT].cto_us;
   assign retired       = fence.retired;
@@ -198,19 +196,18 @@ module snd_cpl_tracker
   assign sop_last_len   = (BYTES_W'(sop_la[1:0]) + BYTES_W'(sop_bc) + BYTES_W'(2'b11)) >> 2;
   assign sop_is_last    = (sop_carried >= BYTES_W'(sop_bc));
 
-  // A completion that is not the last ends on an RCB boundary
-  always_comb begin
-    if (rcb == RCB_128) begin
-      sop_rcb_ok = ((sop_la[6:2] + sop_len[4:0]) == 5'd0);
-    end else begin
-      sop_rcb_ok = ((sop_la[5:2] + sop_len[3:0]) == 4'd0);
-    end
-  end
+  // A completion that is not the last ends on a 64-byte boundary, the least
+  // RCB of a completer. The port's RCB field applies only to the completions
+  // the block sends.
+  assign sop_rcb_ok     = ((sop_la[5:2] + sop_len[3:0]) == 4'd0);
 
-  assign sop_size_ok = sop_is_last ? (BYTES_W'(sop_len) == sop_last_len) : sop_rcb_ok;
+  assign sop_size_ok    = sop_is_last ? (BYTES_W'(sop_len) == sop_last_len) : sop_rcb_ok;
 
+  // A request is in flight from its first beat accepted on TX to its end,
+  // which is exactly while its timer runs. An allocated tag whose request
+  // has not been sent answers no completion.
   always_comb begin
-    sop_expected = live[sop_tag] && (sop_tag_field[7:TAG_BITS] == '0) &&
+    sop_expected = timer_on[sop_tag] && (sop_tag_field[7:TAG_BITS] == '0) &&
         (hdr_cpl_req_id(rxc.hdr) == req_id) && ((sop_fmt_type == FT_CPL) || (sop_fmt_type == FT_CPLD));
     sop_format_ok = 1'b1;
     sop_header_ok = 1'b1;

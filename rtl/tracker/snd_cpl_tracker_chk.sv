@@ -22,6 +22,14 @@ module snd_cpl_tracker_chk
     input logic                   alloc_cfg,
     input logic [MRD_BYTES_W-1:0] alloc_bytes,
 
+    // First TX beat of a request and completion lookup
+    input logic                    txnp_valid,
+    input logic [       TAG_W-1:0] txnp_tag,
+    input logic                    sop_beat,
+    input logic [$clog2(TAGS)-1:0] sop_tag,
+    input logic                    cur_alive,
+    input logic                    acc_valid,
+
     // Release selection inside the tracker and the registered release
     input logic                           sel_valid,
     input logic        [$clog2(TAGS)-1:0] sel_tag,
@@ -53,6 +61,8 @@ module snd_cpl_tracker_chk
     input logic     err_hdr_valid
 );
 
+  localparam int TAG_BITS = $clog2(TAGS);
+  localparam int FREE_W = $clog2(TAGS + 1);
   localparam logic [MRD_BYTES_W-1:0] MAX_READ_BYTES = MRD_BYTES_W'(512);
   localparam err_vec_t TRK_ERRS = err_vec_t'((1 << ERR_MALFORMED) | (1 << ERR_UNEXP_CPL) |
                                              (1 << ERR_CPL_TIMEOUT) | (1 << ERR_HOST_STALL));
@@ -93,6 +103,48 @@ module snd_cpl_tracker_chk
       shadow <= '0;
     end else begin
       shadow <= shadow_next;
+    end
+  end
+
+  // ===========================================================================
+  // Shadow of the requests sent on TX
+  // ===========================================================================
+  // A value is sent from the first TX beat of its request until it is freed or
+  // allocated again. The first beat of a completion looks it up.
+  logic [TAGS-1:0] sent;
+  logic [TAGS-1:0] sent_next;
+  logic            sop_sent;
+  logic            sop_sent_q;
+
+  always_comb begin
+    sent_next = sent;
+    for (int i = 0; i < TAGS; i++) begin
+      if (txnp_valid && (txnp_tag == TAG_W'($unsigned(i))) && shadow[i]) begin
+        sent_next[i] = 1'b1;
+      end
+    end
+    if (sel_last) begin
+      sent_next[sel_tag] = 1'b0;
+    end
+    if (alloc_fire) begin
+      sent_next[alloc_tag] = 1'b0;
+    end
+    if (flush) begin
+      sent_next = '0;
+    end
+  end
+
+  assign sop_sent = sop_beat ? sent[sop_tag] : sop_sent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent       <= '0;
+      sop_sent_q <= 1'b0;
+    end else begin
+      sent <= sent_next;
+      if (sop_beat) begin
+        sop_sent_q <= sent[sop_tag];
+      end
     end
   end
 
@@ -171,6 +223,10 @@ module snd_cpl_tracker_chk
       assert (err[ERR_HOST_STALL] == (pool_dry && !pool_dry_q));
       assert (!err[ERR_HOST_STALL] || err[ERR_CPL_TIMEOUT]);
       assert (!pool_dry || !alloc_ready);
+      assert (!acc_valid || sop_sent);
+      assert (!cur_alive || sop_sent_q);
+      assert ((timer_on & ~sent) == '0);
+      assert ((sent & ~shadow) == '0);
     end
   end
 
@@ -211,9 +267,6 @@ module snd_cpl_tracker_chk
   end
 
   // Free list in slot order, each free value on it once and none held
-  localparam int TAG_BITS = $clog2(TAGS);
-  localparam int FREE_W = $clog2(TAGS + 1);
-
   logic [TAGS-1:0] list_live;
   logic            list_ok;
 
@@ -252,6 +305,21 @@ module snd_cpl_tracker_chk
   a_state_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
     (((pend | live) & ~inflight) == '0) && ((timer_on & ~live) == '0) && ((pend & pend_last & live) == '0));
+
+  // ===========================================================================
+  // Completions answer sent requests only
+  // ===========================================================================
+  a_accept_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> sop_sent);
+
+  a_alive_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) cur_alive |-> sop_sent_q);
+
+  a_timer_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) (timer_on & ~sent) == '0);
+
+  a_sent_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (sent & ~shadow) == '0);
 
   // ===========================================================================
   // Release and allocation handshakes
@@ -335,6 +403,12 @@ bind snd_cpl_tracker snd_cpl_tracker_chk #(
     .alloc_tag     (tag.alloc_tag),
     .alloc_cfg     (tag.alloc_cfg),
     .alloc_bytes   (tag.alloc_bytes),
+    .txnp_valid    (txnp.valid),
+    .txnp_tag      (txnp.tag),
+    .sop_beat      (sop_beat),
+    .sop_tag       (sop_tag),
+    .cur_alive     (cur_alive),
+    .acc_valid     (acc_valid),
     .sel_valid     (sel_valid),
     .sel_tag       (sel_tag),
     .sel_last      (sel_last),

@@ -159,7 +159,7 @@ bind snd_cpl_tracker snd_cpl_tracker_cov u_cov (
     .e_tag         (e_tag),
     .is_cfg        (is_cfg),
     .is_write      (is_write),
-    .rcb_128       (rcb == RCB_128),
+    .rcb_128       (cfg.port[PORT].rcb == RCB_128),
     .no_wait       (rxc.no_wait),
     .ido           (snd_pkg::hdr_ido(rxc.hdr)),
     .ido_en        (cfg.port[PORT].ido_en),

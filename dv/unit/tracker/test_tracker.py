@@ -55,7 +55,7 @@ class Env:
         self.rcb = rcb
         self.cto = cto
         self.crs_vis = crs_vis
-        self.model = TrackerModel(dut._log, REQ_ID, rcb, cto, crs_vis)
+        self.model = TrackerModel(dut._log, REQ_ID, cto, crs_vis)
         self.cycle = 0
         self.tick_period = tick_period
         self.tick_phase = self.rng.randrange(max(tick_period, 1))
@@ -292,8 +292,7 @@ class Env:
                 if beat.sop:
                     d.rxc_hdr.value = cpl.hdr
                     f = hdr_fields(cpl.hdr)
-                    req = model.by_tag.get(f["tag"] & 31)
-                    self.sop_req = req if (req is not None and req.live) else None
+                    self.sop_req = model.in_flight(n, f["tag"] & 31)
                     self.in_tlp = True
                 if beat.eop:
                     if cpl.stamp is None:
@@ -529,7 +528,7 @@ async def split_completions_rcb128(dut):
     await run_traffic(env, 220, cfg_share=0.1, error_rate=0.1, gaps=0.5)
     req = env.new_read(size=256, addr=0x2000)
     await wait_txnp(env, req)
-    short = read_completion(req, req.addr, req.addr + 64, REQ_ID, env.rng)
+    short = read_completion(req, req.addr, req.addr + 32, REQ_ID, env.rng)
     env.send(short)
     await wait_for(env, lambda: hasattr(short, "result"))
     assert short.result == "malformed"
@@ -1111,6 +1110,71 @@ async def reuse_under_stream(dut):
     reused = [t for c, t in env.alloc_log if c > back]
     assert set(reused) == set(range(TAG_VALUES)), \
         f"{len(reused)} allocations after link down reached only {sorted(set(reused))}"
+    env.finish()
+
+
+@cocotb.test()
+async def completion_before_request_sent(dut):
+    """A completion for an allocated tag is unexpected until the request's first TX beat."""
+    env = Env(dut, SEED + 13)
+    await env.start()
+
+    # One-DW completions for every value while a read and a configuration read wait on TX
+    for req in (env.new_read(size=4, addr=0x1000, txnp=False), env.new_cfg(txnp=False)):
+        await wait_alloc(env, req)
+        strays = []
+        for value in range(TAG_VALUES):
+            hdr = cpl_header(FT_CPLD, 1, CPL_SC, 4, REQ_ID, value, 0)
+            strays.append(Completion(hdr=hdr, payload=[0x5A5A0000]))
+            env.send(strays[-1])
+        await wait_for(env, lambda strays=strays: all(hasattr(c, "result") for c in strays))
+        assert [c.result for c in strays] == ["unexpected"] * TAG_VALUES
+        assert not req.releases and req.outcome == []
+        env.txnp_q.append((env.cycle + 1, req.tag))
+        await wait_txnp(env, req)
+        env.send(read_completion(req, req.addr, req.addr + 4, REQ_ID, env.rng) if not req.cfg
+                 else cfg_completion(req, REQ_ID))
+        await wait_for(env, lambda req=req: req.freed)
+        assert req.outcome == ["OK"], req.outcome
+
+    # First beat in the cycle of the first TX beat, and one beat before with its last after
+    for size, lead in ((4, 0), (64, 1)):
+        req = env.new_read(size=size, addr=0x2000, txnp=False)
+        await wait_alloc(env, req)
+        await wait_for(env, lambda: env.rx_idle())
+        early = read_completion(req, req.addr, req.addr + size, REQ_ID, env.rng)
+        env.txnp_q.append((env.cycle + 1 + lead, req.tag))
+        env.send(early)
+        await wait_for(env, lambda early=early: hasattr(early, "result"))
+        assert early.result == "unexpected" and req.txnp_cycle >= 0
+        first_beat = early.eop_cycle - (size + 15) // 16 + 1
+        assert first_beat <= req.txnp_cycle <= early.eop_cycle, (first_beat, req.txnp_cycle)
+        env.send(read_completion(req, req.addr, req.addr + size, REQ_ID, env.rng))
+        await wait_for(env, lambda req=req: req.freed)
+        assert req.outcome == ["OK"], req.outcome
+    await env.drain()
+    assert env.model.counts["unexpected"] == 2 * TAG_VALUES + 2
+    env.finish()
+
+
+@cocotb.test()
+async def split_64_at_rcb128(dut):
+    """With RCB 128, completions that end on 64-byte boundaries are accepted and reassembled."""
+    env = Env(dut, SEED + 14, rcb=128)
+    env.fence_auto = False
+    await env.start()
+    for addr, size in ((0x500040, 384), (0x60011C, 200), (0x700000, 512)):
+        req = env.new_read(size=size, addr=addr)
+        await wait_txnp(env, req)
+        end = addr + size
+        bounds = [addr] + list(range((addr // 64 + 1) * 64, end, 64)) + [end]
+        parts = list(zip(bounds[:-1], bounds[1:]))
+        for start, stop in parts:
+            env.send(read_completion(req, start, stop, REQ_ID, env.rng))
+        await wait_for(env, lambda req=req: req.freed and req.reads_left == 0)
+        assert req.outcome == ["OK"] * len(parts), req.outcome
+    await env.drain()
+    assert env.model.counts["malformed"] == 0
     env.finish()
 
 

@@ -25,6 +25,8 @@ RING_LINES = 256
 SEQ_MOD = 256
 CRS_VID_DATA = 0xFFFF0001
 RELEASE_PATIENCE = 64
+# Boundary of a completion that is not the last, whatever the port's RCB
+COMPLETER_RCB = 64
 
 
 def seq_reached(retired, stamp):
@@ -182,10 +184,9 @@ def status_completion(req, req_id, status):
 class TrackerModel:
     """Tracker behaviour as the interface specification states it, cycle by cycle."""
 
-    def __init__(self, log, req_id, rcb, cto, crs_vis):
+    def __init__(self, log, req_id, cto, crs_vis):
         self.log = log
         self.req_id = req_id
-        self.rcb = rcb
         self.cto = cto
         self.crs_vis = crs_vis
         self.failures = []
@@ -243,6 +244,13 @@ class TrackerModel:
             req.txnp_cycle = cycle
             req.ticks_left = self.cto + 1
 
+    def in_flight(self, cycle, tag):
+        """Request a first beat in this cycle answers: sent in an earlier cycle and not ended."""
+        req = self.by_tag.get(tag)
+        if req is None or not req.live or not 0 <= req.txnp_cycle < cycle:
+            return None
+        return req
+
     # -------------------------------------------------------------------------
     # Completion at its last beat
     # -------------------------------------------------------------------------
@@ -259,7 +267,7 @@ class TrackerModel:
             if carried >= f["byte_count"]:
                 return f["length"] == ((f["lower"] & 3) + f["byte_count"] + 3) // 4
             end = ((f["lower"] & ~3) + 4 * f["length"]) % 128
-            return end % self.rcb == 0
+            return end % COMPLETER_RCB == 0
         if status == CPL_CRS:
             return req.cfg
         return True
