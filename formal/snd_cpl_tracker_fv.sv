@@ -372,6 +372,8 @@ module snd_cpl_tracker_fv
       cover (drained_after_full && (u_tracker.free_count == '0));
       cover ((u_tracker.quarantine == '1) && err.err[ERR_HOST_STALL]);
       cover (alloc_fire && was_dry);
+      cover (u_tracker.unexpected && u_tracker.live[u_tracker.e_tag] && !u_tracker.timer_on[u_tracker.e_tag]);
+      cover (u_tracker.acc_valid && rcb_128 && !u_tracker.acc_finish && (u_tracker.e_lower == 7'h40));
     end
   end
 
