@@ -15,7 +15,7 @@ module snd_dma_cplgen
     input  cpl_cmd_t [NUM_PORTS-1:0] cpl_cmd,
     output logic     [NUM_PORTS-1:0] cpl_grant,
 
-    // Slots whose lines have all been read
+    // End of the reads of a data completion, with the slots it frees
     output logic [NUM_PORTS-1:0] slot_release,
     output logic [          1:0] slot_release_count,
 
@@ -180,12 +180,12 @@ module snd_dma_cplgen
           run_first <= run_first + 8'd4;
           run_left  <= run_left - CPL_DW_W'(4);
           run_sop   <= 1'b0;
+          // Every data completion reports the end of its reads, also one
+          // that ends inside a slot and frees none
           if (run_eop) begin
-            run <= 1'b0;
-            if (run_frees != '0) begin
-              slot_release[run_port] <= 1'b1;
-              slot_release_count     <= run_frees;
-            end
+            run                    <= 1'b0;
+            slot_release[run_port] <= 1'b1;
+            slot_release_count     <= run_frees;
           end
         end
       end

@@ -90,6 +90,8 @@ module snd_dma_rdq
   logic      [           1:0] first_top;
   logic      [           1:0] last_top;
   logic                       np_mem;
+  logic                       np_atomic;
+  logic                       np_cas;
   logic                       np_doorbell;
   rd_entry_t                  entry_in;
 
@@ -100,6 +102,9 @@ module snd_dma_rdq
   assign np_last_be = hdr_last_be(np_hdr);
   assign np_mem      = (np_fmt == FT_MRD32) || (np_fmt == FT_MRD64) ||
                        (np_fmt == FT_MRDLK32) || (np_fmt == FT_MRDLK64);
+  assign np_cas      = (np_fmt == FT_CAS32) || (np_fmt == FT_CAS64);
+  assign np_atomic   = (np_fmt == FT_FETCHADD32) || (np_fmt == FT_FETCHADD64) ||
+                       (np_fmt == FT_SWAP32) || (np_fmt == FT_SWAP64) || np_cas;
   assign np_doorbell = db_enable && (np_addr[63:MEM_ADDR_W] == '0) &&
                        (np_addr[MEM_ADDR_W-1:12] >= db_base) &&
                        (np_addr[MEM_ADDR_W-1:12] <= db_limit);
@@ -136,11 +141,14 @@ module snd_dma_rdq
     entry_in.lower  = {np_addr[6:2], first_offset};
     entry_in.unsup  = np_unsup || !np_mem || np_doorbell;
     entry_in.zero   = (np_dws == RD_LEN_W'(1)) && (np_first_be == 4'd0) && !entry_in.unsup;
-    entry_in.mem    = np_mem;
+    entry_in.mem    = np_mem || np_atomic;
     entry_in.locked = (np_fmt == FT_MRDLK32) || (np_fmt == FT_MRDLK64);
     entry_in.wide   = hdr_is_4dw(np_hdr);
     entry_in.stamp  = np_stamp;
-    if (np_dws == RD_LEN_W'(1)) begin
+    // An AtomicOp counts its operand size, which is half the payload for CAS
+    if (np_atomic) begin
+      entry_in.byte_count = np_cas ? BC_W'({np_dws, 1'b0}) : {np_dws, 2'b00};
+    end else if (np_dws == RD_LEN_W'(1)) begin
       entry_in.byte_count = (np_first_be == 4'd0) ? BC_W'(1) :
                             BC_W'(first_top) - BC_W'(first_offset) + BC_W'(1);
     end else begin
@@ -183,6 +191,7 @@ module snd_dma_rdq
   logic                                      slot_take;
   logic                                      slot_fake;
   logic                                      drain_free;
+  logic                                      engine_reading;
   logic [              1:0]                  free_count;
 
   assign slot_room = (slot_alloc - slot_free) != SLOT_PTR_BITS'(SLOTS);
@@ -306,9 +315,12 @@ module snd_dma_rdq
   assign drain_next = {{1'b0, plan_addr[DW_ADDR_W-1:REGION_DW_W]} + 1'b1, REGION_DW_W'(0)};
 
   // A drained slot is released only once the engine has released every
-  // earlier slot of the port, which keeps the free pointer in order.
+  // earlier slot of the port, which keeps the free pointer in order. It also
+  // waits for the engine to finish the completion granted last, because a
+  // completion that ends inside the slot frees nothing and still reads it.
   assign drain_free = (plan_state == PLAN_DRAIN) && (plan_slot == slot_free) &&
-                      (slot_free != slot_alloc) && slot_done[plan_slot[SLOT_BITS-1:0]];
+                      (slot_free != slot_alloc) && slot_done[plan_slot[SLOT_BITS-1:0]] &&
+                      !engine_reading;
 
   always_comb begin
     cpl_valid = 1'b0;
@@ -478,6 +490,18 @@ module snd_dma_rdq
   // ===========================================================================
   // Slot state
   // ===========================================================================
+  // Engine reading a data completion of this port, from its grant until the
+  // release that follows its last staging read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_reading <= 1'b0;
+    end else if (cpl_grant && (plan_state == PLAN_SEND)) begin
+      engine_reading <= 1'b1;
+    end else if (slot_release) begin
+      engine_reading <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_alloc <= '0;
@@ -504,8 +528,10 @@ module snd_dma_rdq
       end
 
       if (slot_release) begin
-        slot_free                           <= slot_free + SLOT_PTR_BITS'(slot_release_count);
-        slot_done[slot_free[SLOT_BITS-1:0]] <= 1'b0;
+        slot_free <= slot_free + SLOT_PTR_BITS'(slot_release_count);
+        if (slot_release_count != 2'd0) begin
+          slot_done[slot_free[SLOT_BITS-1:0]] <= 1'b0;
+        end
         if (slot_release_count == 2'd2) begin
           slot_done[slot_free[SLOT_BITS-1:0]+1'b1] <= 1'b0;
         end

@@ -107,6 +107,7 @@ module snd_us_dma_chk
     // Staging reads of the beat engine
     input logic              stage_rd_en,
     input logic [PORT_W-1:0] stage_rd_port,
+    input logic [SLOT_W-1:0] stage_rd_slot,
     input logic              stage_rd_prime,
     input logic              beat_has_data,
 
@@ -567,6 +568,12 @@ module snd_us_dma_chk
     slot_vec_t              consumed;
     slot_vec_t              held;
     slot_vec_t              in_flight;
+    slot_vec_t              owed;
+    slot_vec_t              grant_owed;
+    logic      [       7:0] grant_span;
+    logic      [       7:0] grant_reads;
+    logic      [       7:0] reads_left;
+    logic                   stage_read;
 
     assign alloc_index = slot_alloc[p][SLOT_W-1:0];
     assign free_index  = slot_free[p][SLOT_W-1:0];
@@ -577,7 +584,9 @@ module snd_us_dma_chk
     always_comb begin
       release_hit = '0;
       if (slot_release[p]) begin
-        release_hit[free_index] = 1'b1;
+        if (slot_release_count != 2'd0) begin
+          release_hit[free_index] = 1'b1;
+        end
         if (slot_release_count == 2'd2) begin
           release_hit[free_second] = 1'b1;
         end
@@ -646,6 +655,44 @@ module snd_us_dma_chk
 
     a_slot_pending :
     assert property (@(posedge clk) disable iff (!rst_n) planned == (SLOT_W + 1)'(pending));
+
+    // Slots a granted data completion has still to read, from its grant to
+    // its last staging read (one priming read and one read per beat)
+    assign stage_read  = stage_rd_en && (stage_rd_port == PORT_W'(p));
+    assign grant_span  = 8'(plan_cmd[p].start[REGION_DW_W-1:0]) + 8'(plan_cmd[p].dws) - 8'd1;
+    assign grant_reads = ((8'(plan_cmd[p].dws) + 8'd3) >> 2) + 8'd1;
+
+    always_comb begin
+      grant_owed                   = '0;
+      grant_owed[plan_cmd[p].slot] = 1'b1;
+      if (grant_span[REGION_DW_W]) begin
+        grant_owed[plan_cmd[p].slot+1'b1] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed       <= '0;
+        reads_left <= '0;
+      end else if (plan_grant[p] && plan_cmd[p].data) begin
+        owed       <= grant_owed;
+        reads_left <= grant_reads;
+      end else if (stage_read && (reads_left != '0)) begin
+        reads_left <= reads_left - 8'd1;
+        if (reads_left == 8'd1) begin
+          owed <= '0;
+        end
+      end
+    end
+
+    a_stage_read_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> (reads_left != '0) && owed[stage_rd_slot]);
+
+    a_slot_take_unread :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_take[p] |-> !owed[alloc_index]);
+
+    a_slot_release_unread :
+    assert property (@(posedge clk) disable iff (!rst_n) (release_hit & owed) == '0);
   end
 
   // ===========================================================================
@@ -814,6 +861,7 @@ bind snd_us_dma snd_us_dma_chk u_us_dma_chk (
     .hdr_count         ({g_read[1].u_cplout.hdr_count, g_read[0].u_cplout.hdr_count}),
     .stage_rd_en       (stage_rd_en),
     .stage_rd_port     (stage_rd_line[STAGE_LINE_W-1-:PORT_W]),
+    .stage_rd_slot     (stage_rd_line[STAGE_LINE_W-1-PORT_W-:SLOT_W]),
     .post_rd_en        (post_rd_en),
     .post_rd_data      (post_rd_data),
     .stage_rd_data     (stage_rd_data),
