@@ -188,7 +188,9 @@ module snd_dma_slots_fv
   always_comb begin
     release_hit = '0;
     if (slot_release[0]) begin
-      release_hit[free_index] = 1'b1;
+      if (slot_release_count != 2'd0) begin
+        release_hit[free_index] = 1'b1;
+      end
       if (slot_release_count == 2'd2) begin
         release_hit[free_second] = 1'b1;
       end
@@ -223,6 +225,10 @@ module snd_dma_slots_fv
   logic [2:0]       pending;
   slot_vec_t        window;
   slot_vec_t        consumed;
+  logic             run_own;
+  logic             run_ended;
+  logic [7:0]       run_last_dw;
+  slot_vec_t        reading;
 
   assign used    = u_rdq.slot_alloc - u_rdq.slot_free;
   assign planned = u_rdq.plan_slot - u_rdq.slot_free;
@@ -235,6 +241,30 @@ module snd_dma_slots_fv
     end
     if (slot_release[0]) begin
       pending = pending + 3'(slot_release_count);
+    end
+  end
+
+  // Slots the engine has still to read for a completion of port 0, the
+  // first slot of the completion and the next one if it crosses into it
+  assign run_own     = u_cplgen.run && (u_cplgen.run_port == 1'b0);
+  assign run_last_dw = u_cplgen.run_first + 8'(u_cplgen.run_left) - 8'd1;
+
+  always_comb begin
+    reading = '0;
+    if (run_own) begin
+      reading[u_cplgen.run_slot[SLOT_BITS-1:0]] = 1'b1;
+      if (run_last_dw[REGION_DW_W] != u_cplgen.run_start[REGION_DW_W]) begin
+        reading[SLOT_BITS'(u_cplgen.run_slot[SLOT_BITS-1:0] + 1'b1)] = 1'b1;
+      end
+    end
+  end
+
+  // Release reported in the cycle after the last read of a completion
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_ended <= 1'b0;
+    end else begin
+      run_ended <= run_own && !u_cplgen.run_prime && u_cplgen.run_eop;
     end
   end
 
@@ -253,6 +283,13 @@ module snd_dma_slots_fv
       end
       if (ar_req) begin
         assert (ar_slot == SLOT_W'(alloc_index));
+      end
+
+      // Neither released nor taken while a granted completion reads it
+      assert ((reading & ~held) == '0);
+      assert ((release_hit & reading) == '0);
+      if (take) begin
+        assert (!reading[alloc_index]);
       end
 
       // Released only while held, with its data in, and once
@@ -276,7 +313,8 @@ module snd_dma_slots_fv
       assert ((consumed & ~u_rdq.slot_done) == '0);
       assert (planned == PTR_W'(pending));
       assert (!(u_cplgen.run && (u_cplgen.run_port == 1'b0)) || (u_cplgen.run_frees <= 2'd2));
-      assert (!slot_release[0] || (slot_release_count != 2'd0));
+      assert (slot_release[0] == run_ended);
+      assert (u_rdq.engine_reading == (run_own || slot_release[0]));
     end
   end
 
@@ -314,6 +352,9 @@ module snd_dma_slots_fv
   // ===========================================================================
   // Reach of the reduced slots
   // ===========================================================================
+  // Planner drain code, for the drain held back by the engine
+  localparam logic [1:0] PLAN_DRAIN_CODE = 2'd2;
+
   logic wrapped;
 
   always_ff @(posedge clk) begin
@@ -332,6 +373,8 @@ module snd_dma_slots_fv
       cover (wrapped && (used == PTR_W'(SLOTS)));
       cover (wrapped && slot_release[0] && (used == PTR_W'(1)));
       cover (wrapped && drain_free && (in_flight != '0));
+      cover ((u_rdq.plan_state == PLAN_DRAIN_CODE) && (u_rdq.plan_slot == u_rdq.slot_free) &&
+             u_rdq.slot_done[free_index] && reading[free_index]);
       cover (beat_push[0] && u_cplgen.out_data && !beat_data.sop);
     end
   end
