@@ -20,7 +20,10 @@ gave findings DR-32 to DR-40. Each of DR-32 to DR-39 was shown by a test
 that failed before its fix, and DR-40 was found by reading the checker.
 Top-level tests of the AW channel driven at its pins gave findings DR-41 to
 DR-43, and a second review of the RTL of the receive, containment, register,
-DMA and host write units gave DR-44 to DR-46.
+DMA and host write units gave DR-44 to DR-46. Top-level simulation of the
+whole block with every checker assertion on gave findings DR-47 to DR-53,
+and DR-54 is a gap in the synthesis constraints, which simulation does not
+read.
 
 2. Findings
 ===========
@@ -164,8 +167,8 @@ finding, and its state in the latest run of ``make test``.
        ``link_disable`` while ``dl_up`` was still high, so the port either
        never saw a retrain or took the late fall as a surprise link down.
      - hang, false containment
-     - ``link_disable`` also waits for ``dl_up`` to be seen low after a
-       containment or link down, and an early release is remembered.
+     - ``link_disable`` also waits until ``dl_up`` has been low in or after
+       the cycle that raised it, and an early release is remembered.
      - ``test_containment.release_early_and_late``. Passes in ``make test``.
    * - DR-18
      - With IDO on, a newer completion of the same tag with its fence
@@ -499,3 +502,105 @@ finding, and its state in the latest run of ``make test``.
      - ``registers``, ``test_containment``, ``test_errors``, ``test_cov_dma``,
        ``device_dma``, ``test_host_cases``, ``test_spec_errors`` and the
        register unit testbench. Pass in ``make test``.
+   * - DR-47
+     - A 1,740-byte device read over five staging slots gets an RRESP error
+       on a beat of its fourth AXI read, while TX takes few beats and 14
+       more reads wait for slots. A completion that ends inside a slot
+       frees none, so after the error the drain released that slot while
+       the beat engine was still reading the completion's data. A waiting
+       read took the slot, its R data overwrote the bytes, and the
+       completion went out successful with the other read's data.
+     - data corruption
+     - The beat engine reports the end of the reads of every data
+       completion, with a count of 0 when it frees no slot. The read queue
+       holds a drain release from the grant of a data completion until that
+       report. The DMA checker follows the slots that a granted completion
+       still reads and asserts that none is released or taken for an AXI
+       read before its last staging read.
+     - ``test_dma_answers.staging_slot_held_after_read_error``, the checker
+       assertions ``a_slot_take_unread``, ``a_slot_release_unread`` and
+       ``a_stage_read_owed``, and the proof ``dma_slots``. Passes in
+       ``make test``.
+   * - DR-48
+     - A host read's MRd waits on TX with ``tx_ready`` low, and a faulty
+       device sends a completion with its tag. The first-beat lookup took a
+       tag as in flight from its allocation, so the completion was accepted
+       as the read's answer and its data was returned to the host.
+     - data corruption
+     - A tag expects a completion only while its completion timer runs,
+       which is from the request's first beat accepted on TX until the
+       request ends. A completion before that, also one whose first beat
+       comes in the cycle of that TX beat, is unexpected and dropped. The
+       tracker checker keeps its own record of the requests sent on TX.
+     - ``test_cpl_match.completion_before_request_sent``, tracker unit test
+       ``completion_before_request_sent``, the checker assertion
+       ``a_accept_sent`` and the proof ``tracker_tags``. Passes in
+       ``make test``.
+   * - DR-49
+     - With CTRL.RCB at 128, a device splits a read into completions that
+       end on 64-byte boundaries, as any completer may. The tracker checked
+       a completion that is not the last of its request against the port's
+       RCB of 128 bytes, so it was malformed. This contained the port under
+       ANY_UNCOR and FATAL_ONLY, and under OFF the read failed at its
+       completion timeout.
+     - false containment
+     - A received completion that is not the last of its request is
+       checked against a 64-byte boundary whatever CTRL.RCB says. The RCB
+       field applies only to the completions the block sends.
+     - ``test_cpl_match.split_completions_at_64_bytes``, tracker unit test
+       ``split_64_at_rcb128``. Pass in ``make test``.
+   * - DR-50
+     - Device traffic advances ``fc_*_alloc``, and the link goes down and
+       returns. The receive checker restarted the counters one cycle after
+       the port came up, so in the cycle RX ``ready`` rose they still showed
+       the old link's counts, and an UpdateFC formed from them would offer
+       the partner credits beyond the posted buffer and the read ring.
+     - protocol, credit overflow
+     - The counters rest at their advertised values while the port is down,
+       so they hold them from the cycle RX ``ready`` rises. The receive
+       checker asserts them in that cycle.
+     - ``test_link_restart.credit_counts_at_port_up``, the checker assertion
+       ``a_alloc_at_up`` and the proofs ``rx_window`` and ``rx_credits``.
+       Passes in ``make test``.
+   * - DR-51
+     - Three device writes owe their BRESP at a surprise link down, and the
+       trigger is set to ANY_UNCOR while the port drains. The DMA bridge
+       dropped the BRESP errors of every gated port, so their SLVERRs set no
+       memory write error and did not contain the port.
+     - missed error
+     - Only a contained port drops its BRESP errors. The containment unit
+       gives the DMA bridge the contained state of each port, and a
+       draining port reports its memory write errors, which contain it
+       under its trigger.
+     - ``test_dma_answers.drain_bresp_errors_reported``. Passes in
+       ``make test``.
+   * - DR-52
+     - A device sends a FetchAdd or Swap with a 64-bit operand, or a CAS
+       with 64-bit operands. The UR completion carried byte count 4,
+       because only MRd and MRdLk were taken as memory requests.
+     - wrong completion field
+     - The UR completion of an AtomicOp carries the operand size as its
+       byte count, which is Length x 4 for FetchAdd and Swap and Length x 2
+       for CAS. I/O and configuration requests keep byte count 4.
+     - ``test_dma_answers.atomic_ur_byte_count``. Passes in ``make test``.
+   * - DR-53
+     - ``dl_up`` falls for one cycle while the port is NORMAL. The top
+       checker cleared its record of a low ``dl_up`` while ``link_disable``
+       was low, so it missed the low in the cycle that raised
+       ``link_disable``, and ``link_release_after_down`` fired when
+       ``link_disable`` fell after the drain, although the port behaved as
+       specified.
+     - check fault
+     - The low of ``dl_up`` in the cycle that raises ``link_disable``
+       counts for the hold-down, as the rule of section 9.3 of the
+       Sanderling-RC Interface Specification states.
+     - ``test_link_restart.one_cycle_link_down``. Passes in ``make test``.
+   * - DR-54
+     - The synthesis constraints drove no input through a cell and loaded
+       no output, so synthesis and layout timed every port with an ideal
+       transition and no capacitance, and the cells at the ports were not
+       sized for a real environment.
+     - sign-off
+     - Every data input is driven by an ``sg13g2_buf_4`` cell and every
+       output drives 10 fF (Sanderling-RC Unit Layouts, section 1).
+     - ``make synth`` and ``make pnr``.

@@ -81,30 +81,43 @@ tracker_tags   ``snd_cpl_tracker``  With 4 tag values and 2 in flight, a tag    
                                     that timed out is not allocated before a    ``a_count_match``,
                                     link down, and the host stall comes once    ``a_values_kept``,
                                     when every value has timed out. The         ``a_max_in_flight``,
-                                    in-flight set equals the allocation         ``a_list_unique``,
-                                    record and stays within the limit, the      ``a_list_pointers``,
-                                    free list holds each free value once, and   ``a_hold_held``,
-                                    no value is lost. Includes the checker's    ``a_state_in_flight``,
-                                    immediate forms.                            ``a_quarantine_kept``,
-                                                                                ``a_host_stall_on_entry``,
-                                                                                ``a_host_stall_with_timeout``,
-                                                                                ``a_dry_not_ready``
+                                    in-flight set equals the allocation record  ``a_list_unique``,
+                                    and stays within the limit, the free list   ``a_list_pointers``,
+                                    holds each free value once, and no value    ``a_hold_held``,
+                                    is lost. A completion is accepted, and      ``a_state_in_flight``,
+                                    stays open, only for a tag whose request    ``a_quarantine_kept``,
+                                    was sent on TX before its first beat.       ``a_host_stall_on_entry``,
+                                    Includes the checker's immediate forms.     ``a_host_stall_with_timeout``,
+                                                                                ``a_dry_not_ready``,
+                                                                                ``a_accept_sent``,
+                                                                                ``a_alive_sent``,
+                                                                                ``a_timer_sent``,
+                                                                                ``a_sent_in_flight``
 tracker_reach  ``snd_cpl_tracker``  Cover: pool full with a value in            none
                                     quarantine, a value reused after its
                                     quarantine ended at a link down and after
                                     a flush, the pool drained after being full
                                     and filled again, every value timed out
-                                    with the host stall, and an allocation
-                                    after the pool was dry.
+                                    with the host stall, an allocation after
+                                    the pool was dry, a completion dropped as
+                                    unexpected for an allocated tag whose
+                                    request was not sent, and a completion
+                                    ending on a 64-byte boundary accepted with
+                                    RCB 128.
 rx_window      ``snd_rx_check``     PH and PD in use never exceed the           ``a_ph_in_use``, ``a_pd_in_use``,
                                     advertised credits. The released-TLP        ``a_push_not_full``,
-                                    window and its payload halves match the     ``a_write_in_free_space``
-                                    buffer occupancy.
+                                    window and its payload halves match the     ``a_write_in_free_space``,
+                                    buffer occupancy. While the port is down    ``a_alloc_at_up``
+                                    the allocated counters rest at their
+                                    advertised values and the received
+                                    counters at zero.
 rx_credits     ``snd_rx_check``     Allocated minus received plus held credits  ``a_ph_balance``, ``a_pd_balance``,
-                                    equals the advertised value for PH, PD and  ``a_npd_balance``
-                                    NPD whenever the link has been up for a
-                                    cycle. Includes the checker's immediate
-                                    forms.
+                                    equals the advertised value for PH, PD and  ``a_npd_balance``,
+                                    NPD whenever the link has been up for a     ``a_alloc_at_up``
+                                    cycle, and the allocated counters hold
+                                    their advertised values in the cycle the
+                                    port comes up. Includes the checker's
+                                    immediate forms.
 rx_reach       ``snd_rx_check``     Cover: every header credit is taken, a TLP  none
                                     is refused for lack of credits or space,
                                     and a stored write of several beats is
@@ -151,22 +164,27 @@ dma_slots      ``snd_dma_rdq``,     With 4 slots and a 4-entry read ring, a     
                                     only while held and with its RLAST in,      ``a_slot_release_drained``,
                                     once, by the beat engine or by the drain    ``a_slot_release_single``,
                                     but never both, and a completion reads      ``a_slot_read_held``,
-                                    only held slots whose data is in. Held      ``a_slot_window``,
-                                    slots are exactly those between the free    ``a_slot_done``,
-                                    and allocation pointers. Every data beat    ``a_slot_consumed``,
-                                    is pushed exactly two cycles after its      ``a_slot_pending``,
-                                    staging read, with the port busy in         ``a_arid_free``,
-                                    between.                                    ``a_rid_busy``,
-                                                                                ``a_cpl_beat_after_read``,
-                                                                                ``a_cpl_read_before_beat``
+                                    only held slots whose data is in. A slot    ``a_slot_window``,
+                                    that a granted completion still reads       ``a_slot_done``,
+                                    stays held and is neither released nor      ``a_slot_consumed``,
+                                    taken before the completion's last staging  ``a_slot_pending``,
+                                    read. Held slots are exactly those between  ``a_arid_free``,
+                                    the free and allocation pointers. Every     ``a_rid_busy``,
+                                    data beat is pushed exactly two cycles      ``a_cpl_beat_after_read``,
+                                    after its staging read, with the port busy  ``a_cpl_read_before_beat``,
+                                    in between.                                 ``a_slot_take_unread``,
+                                                                                ``a_slot_release_unread``,
+                                                                                ``a_stage_read_owed``
 dma_shipped    ``snd_dma_rdq``,     As ``dma_slots`` at the shipped sizes of    as ``dma_slots``
                ``snd_dma_cplgen``   16 slots and a 32-entry read ring.
 dma_reach      ``snd_dma_rdq``,     Cover: all slots held, full again after a   none
                ``snd_dma_cplgen``   wrap, a release of two slots by the beat
                                     engine, a drain release, a drain release
-                                    while another slot is in flight, a
-                                    release after a wrap, and two data beats
-                                    of one completion in a row.
+                                    while another slot is in flight, a drain
+                                    release held back while the beat engine
+                                    still reads its slot, a release after a
+                                    wrap, and two data beats of one completion
+                                    in a row.
 cont_bound     ``snd_containment``  From its ports only: gated and inactive in  ``a_gate_after_trigger``,
                                     the cycle after a trigger, flushed in the   ``a_gate_is_state``,
                                     cycle after a surprise link down, gated     ``a_flush_pulse``,
@@ -305,12 +323,25 @@ pending exactly when lines were written past ``rel_from``, and a request
 spans at most 33 lines. The open completion keeps the same relation for the
 values it will store at its last beat.
 
+The checker keeps its own record of the values whose request has had its
+first beat accepted on TX, from that beat until the value is released or
+allocated again, and looks the record up at a completion's first beat. Its
+immediate forms require that a completion is accepted, and stays open past
+its first beat, only for a value recorded as sent. Two further forms link
+the record to the tracker and keep the induction at depth 2: a timer runs
+only for a sent value, and every sent value is in flight. TX first beats are
+free, so a completion can arrive before, in and after the cycle of its
+request's first beat.
+
 ``tracker_reach`` shows from reset that the pool is full with a value in
 quarantine at step 6, that values come back through quarantine at a link
 down and through a flush and are allocated again by step 6, that every value
 has timed out with the host stall at step 9 and a value is allocated after
 that at step 11, and that the pool drains after being full by step 10 and
-is full again by step 13. Its depth of 16 covers these states with margin.
+is full again by step 13. A completion for an allocated value whose request
+has not been sent is dropped as unexpected at step 2, and a completion that
+ends on a 64-byte boundary that is not a 128-byte one is accepted with RCB
+128 at step 3. Its depth of 16 covers these states with margin.
 
 3.3 Receive checker
 -------------------
@@ -324,17 +355,22 @@ advertised PH and PD follow the parameters.
 The receive proofs split one inductive argument in two. ``rx_window``
 asserts the window invariants: occupancy within the advertised credits, the
 released-TLP window and the shown count, the decoded class register, the
-framing of the two-stage pipeline, and the space that was checked at a TLP's
-first beat. Payload halves are tracked as running totals. Each descriptor
-keeps the total pushed up to its end, so a push or a free changes one entry
-and the occupancy never has to be summed, which keeps the solver fast.
-``rx_window`` proves them by 2-induction. ``rx_credits`` takes the window
-invariants as assumptions and proves the credit balances by 1-induction.
-Facts of the header decoder that both use are proved in the same runs on a
-second decoder driven by a free header. At 8 headers and 64 halves the
-window induction did not finish within 400 s. That was a one-off run on an
-edited copy with the larger sizes set, which the repository does not
-reproduce.
+framing of the two-stage pipeline, the space that was checked at a TLP's
+first beat, and the credit counters of a port that is down, whose allocated
+counts rest at their advertised values and whose received counts rest at
+zero. The checker keeps its own copy of ``link_up`` from the cycle before,
+which the harness ties to its own. Payload halves are tracked as running
+totals. Each descriptor keeps the total pushed up to its end, so a push or a
+free changes one entry and the occupancy never has to be summed, which keeps
+the solver fast. ``rx_window`` proves them by 2-induction. ``rx_credits``
+takes the window invariants as assumptions and proves the credit balances by
+1-induction, together with the checker's immediate form of
+``a_alloc_at_up``, under which the allocated counts equal the advertised
+values in the cycle RX ``ready`` rises. Facts of the header decoder that
+both use are proved in the same runs on a second decoder driven by a free
+header. At 8 headers and 64 halves the window induction did not finish
+within 400 s. That was a one-off run on an edited copy with the larger sizes
+set, which the repository does not reproduce.
 
 ``rx_reach`` is a cover run of depth 9. Every header credit is taken by
 step 6, and the buffer holds four TLPs at the same step. A TLP is refused
@@ -431,13 +467,23 @@ not yet returned. As for the host bridge, the harness holds the immediate
 forms of the checker's slot rules. It also requires that every data beat of
 port 0 is pushed exactly two cycles after its staging read, the latency of
 the registered staging read data, and that the port's busy output stays high
-from the read to the push. ``dma_slots`` closes by induction of
-depth 2, and so does ``dma_shipped`` at the shipped sizes. ``dma_reach``
-shows at the reduced sizes a drain release at step 4, all slots held at
-step 7, all held again after a wrap and a drain release while another slot
-is in flight at step 8, a release of two slots by the beat engine at step
-9, a release after a wrap at step 13, and two data beats of one completion
-in a row at step 10.
+from the read to the push.
+
+The harness derives the slots that the beat engine still reads for a
+completion of port 0, which are the completion's first slot and the next one
+when the completion crosses into it, and requires that they stay held and
+are neither released nor taken for a new AXI read. The engine reports a
+release in the cycle after the last staging read of every data completion,
+with a count of 0 when it frees no slot, and the read queue's flag of a
+completion being read is high exactly from its grant to that report. Both
+are asserted, which keeps the induction at depth 2. ``dma_slots`` closes by
+induction of depth 2, and so does ``dma_shipped`` at the shipped sizes.
+``dma_reach`` shows at the reduced sizes a drain release at step 4, all
+slots held and a drain release held back by a completion still reading its
+slot at step 7, all held again after a wrap and a drain release while
+another slot is in flight at step 8, a release of two slots by the beat
+engine at step 9, a release after a wrap at step 13, and two data beats of
+one completion in a row at step 10.
 
 4. Environment
 ==============
@@ -460,7 +506,8 @@ scheduler      Flush is high exactly in the cycle ``active`` falls, the port
 tracker        Completion beats are framed, and ``rxc.busy`` is high on every
                beat and while a completion is open. A memory read carries 1
                to 512 bytes (the checker's own assumption). Tick, timeout
-               value, link state, flush and the fence are free.
+               value, TX first beats, link state, flush and the fence are
+               free.
 receive        RX beats are framed (no ``sop`` inside a TLP, no body beat
                outside one). The memory side frees only released TLPs it
                was shown and returns NPH only for requests it was handed.
@@ -598,7 +645,7 @@ The proofs leave out the following:
 - The step from the containment gate to the AXI pins is not proved. It is
   checked in every simulation by the ``a_gate_*`` assertions (section 3.4).
 - The scheduler's transmit stall timers, the tracker's timeout values
-  against the tick, byte-count checks, the exact release line counts and
+  against the tick, byte-count and split-boundary checks, the exact release line counts and
   ring contents, the host bridge's owed-beat count and ring line status, the
   DMA completion headers and staged data, and the receive checker's payload
   data are outside every property.

@@ -166,16 +166,18 @@ label.
        ``test_tracker_paths.timeout_tag_reuse_late_completion``, ``test_tracker_paths.very_late_completion_reads``,
        ``test_tracker_paths.tag_pool_dry``, ``test_errors.malformed_completions``,
        ``test_errors.log_timeout_with_unexpected_cpl``, ``test_errors.log_host_stall_with_unexpected_cpl``,
-       ``test_tracker_paths.crs_visibility_and_retries``, tracker unit testbench
+       ``test_tracker_paths.crs_visibility_and_retries``,
+       ``test_cpl_match.completion_before_request_sent``, tracker unit testbench
      - ``snd_cpl_tracker_cov.c_tags_all_in_flight``, ``snd_cpl_tracker_cov.c_free_list_empty``,
        ``snd_cpl_tracker_cov.c_quarantine``, ``snd_cpl_tracker_cov.c_pool_dry``,
        ``snd_cpl_tracker_cov.c_pool_dry_returned``, ``snd_cpl_tracker_cov.c_flush_wait``,
        ``snd_cpl_tracker_cov.c_unexpected``, ``snd_cpl_tracker_cov.c_malformed``,
        ``snd_cpl_tracker_cov.c_crs_vendor_id``
    * - Split completions per request, 1 to 8 at RCB 64 and 1 to 4 at RCB 128
-       (MRRS 512)
+       (MRRS 512), and completions split at 64-byte boundaries with RCB 128
      - ``test_tracker_paths.split_completions_interleaved``, ``test_tracker_paths.tag_reuse_with_rready_low``,
-       ``test_cov_tracker.eight_completions_per_read``, tracker unit testbench
+       ``test_cov_tracker.eight_completions_per_read``,
+       ``test_cpl_match.split_completions_at_64_bytes``, tracker unit testbench
      - ``snd_cpl_tracker_cov.g_split[1].c_rcb64_completions`` to
        ``snd_cpl_tracker_cov.g_split[8].c_rcb64_completions``,
        ``snd_cpl_tracker_cov.g_split_128[1].c_rcb128_completions`` to
@@ -215,7 +217,8 @@ label.
        ``snd_host_bridge_cov.c_host_stall``
    * - Receive checks, credit return and the posted buffer
      - ``test_errors``, ``device_dma``, ``test_containment``, ``test_credits_reset.link_down_each_port_alone``,
-       ``test_cov_rx.payload_512_beats_past_length``
+       ``test_cov_rx.payload_512_beats_past_length``,
+       ``test_link_restart.credit_counts_at_port_up``
      - ``snd_rx_check_cov.c_malformed_length``, ``snd_rx_check_cov.c_malformed_header``,
        ``snd_rx_check_cov.c_overflow``, ``snd_rx_check_cov.c_digest_dropped``,
        ``snd_rx_check_cov.c_write_stored``, ``snd_rx_check_cov.c_request_passed``,
@@ -239,7 +242,10 @@ label.
      - ``snd_rx_check_cov.c_rx_mrd32``, ``snd_ds_sched_cov.c_tx_cpld``
    * - Device read answers, memory errors, MSI, INTx and drain
      - ``device_dma.msi_after_writes``, ``test_fences``, ``test_errors.device_requests_above_40_bits``,
-       ``test_cov_errors``, ``test_cov_dma``
+       ``test_cov_errors``, ``test_cov_dma``,
+       ``test_dma_answers.staging_slot_held_after_read_error``,
+       ``test_dma_answers.drain_bresp_errors_reported``,
+       ``test_dma_answers.atomic_ur_byte_count``
      - ``snd_us_dma_cov.c_ur_completion``, ``snd_us_dma_cov.c_ca_completion``,
        ``snd_us_dma_cov.c_bresp_error``, ``snd_us_dma_cov.c_rresp_error``,
        ``snd_us_dma_cov.c_msi_sent``, ``snd_us_dma_cov.c_msi_held``,
@@ -252,7 +258,8 @@ label.
    * - Port state transitions, release and error log
      - ``registers.link_bring_up``, ``test_containment.surprise_link_down``,
        ``test_containment.release_early_and_late``, ``test_cov_states``,
-       ``test_containment.poison_mid_split_completion``
+       ``test_containment.poison_mid_split_completion``,
+       ``test_link_restart.one_cycle_link_down``
      - ``snd_containment_cov.c_down_to_normal``, ``snd_containment_cov.c_down_to_contained``,
        ``snd_containment_cov.c_normal_to_contained``, ``snd_containment_cov.c_normal_to_draining``,
        ``snd_containment_cov.c_contained_to_down``, ``snd_containment_cov.c_draining_to_down``,
@@ -266,14 +273,16 @@ label.
        ``snd_regs_cov.c_log_clear_written``
    * - Requests and events that meet on one address, entry, register or
        cycle, counters at their limits, and the cases of findings DR-32 to
-       DR-45 of the Sanderling-RC Design Review
+       DR-45 and DR-47 to DR-53 of the Sanderling-RC Design Review
      - ``test_host_cases``, ``test_host_corners``, ``test_device_cases``,
        ``test_dma_corners``, ``test_error_cases``, ``test_sched_corners``,
        ``test_host_aw_stall``, ``test_host_aw_mix``, ``test_rx_formats``,
-       ``test_rx_fmt_sweep``,
+       ``test_rx_fmt_sweep``, ``test_dma_answers``, ``test_cpl_match``,
+       ``test_link_restart``,
        scheduler unit tests ``held_on_tx_raises_stall``,
        ``stall_after_timeout_lowered``, ``relaxed_enable_after_formed`` and
-       ``posted_queue_full``
+       ``posted_queue_full``, tracker unit tests
+       ``completion_before_request_sent`` and ``split_64_at_rcb128``
      - The points of the rows above. These tests add assertions and
        expected values, not cover points.
    * - Each checkable rule of the Sanderling-RC Interface Specification,
