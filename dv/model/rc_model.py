@@ -14,6 +14,13 @@ HOST_BYTES = 8
 MEM_BYTES = 32
 ADDR_40 = 1 << 40
 
+# Request Type fields
+TYPE_MEM = 0x00
+TYPE_MEM_LOCKED = 0x01
+TYPE_FETCH_ADD = 0x0C
+TYPE_SWAP = 0x0D
+TYPE_CAS = 0x0E
+
 # Host request routes
 ROUTE_PORT = "port"
 ROUTE_DECERR = "decerr"
@@ -512,8 +519,11 @@ class RcModel:
         return completions
 
     def abort_completion(self, number, tlp, remaining):
-        """The CA completion that ends a request after an RRESP error."""
-        return ExpTlp(CPL, status=CA, byte_count=remaining % 4096, lower_address=None,
+        """The CA completion that ends a request after an RRESP error, from the first byte not yet sent."""
+        address = int(tlp.address)
+        first_be, last_be = int(tlp.first_be), int(tlp.last_be)
+        end = address + first_be_offset(first_be) + request_byte_count(int(tlp.length), first_be, last_be)
+        return ExpTlp(CPL, status=CA, byte_count=remaining % 4096, lower_address=(end - remaining) & 0x7F,
                       **self._cpl_common(number, tlp))
 
     def _cpl_common(self, number, tlp):
@@ -521,9 +531,22 @@ class RcModel:
                     tc=int(tlp.tc), attr=int(tlp.attr))
 
     def unsupported_completion(self, number, tlp):
-        config = self.port(number)
-        return ExpTlp(CPL, status=UR, byte_count=4, lower_address=0, requester_id=int(tlp.requester_id),
-                      tag=int(tlp.tag), completer_id=config.req_id, tc=int(tlp.tc), attr=int(tlp.attr))
+        """The UR completion of a device request that the block does not serve."""
+        return ExpTlp(CPL, status=UR, byte_count=unsupported_byte_count(tlp), lower_address=0,
+                      **self._cpl_common(number, tlp))
+
+
+def unsupported_byte_count(tlp):
+    """Byte count of a UR completion: the remaining request, an AtomicOp's operand size, or 4 otherwise."""
+    kind = int(tlp.type)
+    length = int(tlp.length) or 1024
+    if kind in (TYPE_MEM, TYPE_MEM_LOCKED):
+        return request_byte_count(length, int(tlp.first_be), int(tlp.last_be)) % 4096
+    if kind in (TYPE_FETCH_ADD, TYPE_SWAP):
+        return 4 * length
+    if kind == TYPE_CAS:
+        return 2 * length
+    return 4
 
 
 def first_be_offset(first_be):
