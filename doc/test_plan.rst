@@ -200,9 +200,9 @@ label.
        ``snd_host_bridge_cov.c_long_burst_alone``, ``snd_host_bridge_cov.c_read_table_full``,
        ``snd_host_bridge_cov.c_ring_use_max``, ``snd_host_bridge_cov.c_crs_retry``,
        ``snd_host_bridge_cov.c_flush_answers``
-   * - Host NP requests, the NP register held behind a full NP queue
-     - ``test_np_register.early_completion_fills_np_queue``, ``config_requests``
-     - ``snd_host_bridge_cov.c_np_held``
+   * - Host NP requests, completions for requests still in the NP queue
+     - ``test_np_register.early_completions_for_queued_requests``, ``config_requests``
+     - ``snd_cpl_tracker_cov.c_cpl_for_unsent``
    * - Host writes, write-order queue and W held for P queue space
      - ``host_write``, ``test_containment.w_held_raises_host_stall``,
        ``test_cov_depth.write_order_queue_full``
@@ -382,7 +382,12 @@ by kind:
   and the beat kind in ``snd_host_rd.sv``, the R data and response selects in
   ``snd_host_resp.sv``), where the register file already maps the unused
   encodings to legal ones, and the MSI state machine in ``snd_dma_post.sv``,
-  whose default returns an unused state encoding to idle.
+  whose default returns an unused state encoding to idle,
+* the hold of a non-posted request in ``snd_host_np.sv`` while the
+  scheduler's NP queue is full, which cannot happen because the queue holds
+  16 requests, every request holds one of the 16 tags in flight, and a tag
+  ends only after its request was sent (``a_np_not_held`` asserts it in every
+  simulation).
 
 For the first kind, Verilator reports 0 for every arm of a case whose arms
 return from the function, while the same case written as assignments to a

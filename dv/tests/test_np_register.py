@@ -1,6 +1,6 @@
 # =============================================================================
 # test_np_register.py
-# NP register held behind a full NP queue
+# Completions for queued requests and the NP register
 # =============================================================================
 
 import cocotb
@@ -11,15 +11,16 @@ from tb.env import ECAM_HOST, Env
 
 from .cont_support import HeldCompleter, HostTracker, detach_scoreboard, fill_region, join, settle
 from .err_support import (
-    CPL_UR, OKAY, SLVERR, completion_carrier, completion_header, ctrl_value, send_raw, wait_for,
+    CPL_UR, OKAY, completion_carrier, completion_header, ctrl_value, send_raw, wait_for,
 )
 
-SEEDS = {"early_completion_fills_np_queue": [1]}
+SEEDS = {"early_completions_for_queued_requests": [1]}
 
 MRRS_128 = 0
 READ_BYTES = 2048
 MRD_BYTES = 128
 BEAT_BYTES = 8
+MRDS = READ_BYTES // MRD_BYTES
 
 
 class NpWatch:
@@ -46,7 +47,7 @@ def ecam(bus, register):
 
 
 async def early_ur(env, port, requester, tag):
-    """A UR completion for a request that still waits in the NP queue, which ends its tag."""
+    """A UR completion for a request that still waits in the NP queue."""
     header = completion_header(0, 0x0100, CPL_UR, 4, requester, tag, 0, with_data=False)
     item = send_raw(env.links[port], completion_carrier(), header)
     await item.done.wait()
@@ -54,8 +55,8 @@ async def early_ur(env, port, requester, tag):
 
 
 @cocotb.test()
-async def early_completion_fills_np_queue(dut):
-    """Completions for queued MRds free their tags, so one more request than the NP queue holds is formed."""
+async def early_completions_for_queued_requests(dut):
+    """Completions for MRds still queued are unexpected, free no tag, and the NP register never waits."""
     env = Env(dut)
     tracker = HostTracker(env)
     port = 0
@@ -75,38 +76,34 @@ async def early_completion_fills_np_queue(dut):
     link.credit_hold = True
     data = fill_region(env, port, 0, 0x4000, READ_BYTES)
     read = env.host.start_read(env.host_address(port, 0, 0x4000), READ_BYTES, arid=1)
-    await wait_for(env, lambda: len(watch.tags) == READ_BYTES // MRD_BYTES and completer.held, 2000,
-                   "MRds of the read formed")
+    await wait_for(env, lambda: len(watch.tags) == MRDS and completer.held, 2000, "MRds of the read formed")
     requester = int(completer.held[0].requester_id)
 
-    # Each early completion frees a queued tag, and a configuration write takes it
+    # Each early completion is unexpected and leaves every tag in flight
     writes = []
     for index, mrd in enumerate((5, 6)):
         await early_ur(env, port, requester, watch.tags[mrd])
+        status = await env.read_reg(cfg.port_base(port) + cfg.ERR_STATUS)
+        check.equal(status, 1 << cfg.ERR_UNEXP_CPL, f"ERR_STATUS after the completion for queued MRd {mrd}")
+        await env.write_reg(cfg.port_base(port) + cfg.ERR_STATUS, status)
         writes.append(env.host.start_write(ecam(1, 15), bytes(4), awid=2 + index, size=2))
-        await wait_for(env, lambda: len(watch.tags) == READ_BYTES // MRD_BYTES + 1 + index, 2000,
-                       f"configuration write {index} formed")
-    await settle(env, 20)
-    check.expect(watch.held_cycles > 0, "NP register never waited on a full NP queue")
+    await settle(env, 300)
+    check.equal(len(watch.tags), MRDS, "NP requests formed while every tag is in flight")
+    check.equal(watch.held_cycles, 0, "cycles the NP register waited on a full NP queue")
 
-    # Credits back, every request answered
+    # Credits back, every request sent and answered by the device
     link.credit_hold = False
     completer.answer(completer.held.pop(0))
     completer.hold = False
     await join(env, [read, *writes], 5000, "host requests answered")
     await settle(env, 100)
-    check.expect(len(watch.tags) == READ_BYTES // MRD_BYTES + 2, f"NP requests formed: {len(watch.tags)}")
+    check.equal(len(watch.tags), MRDS + 2, "NP requests formed")
+    check.equal(watch.held_cycles, 0, "cycles the NP register waited on a full NP queue")
 
     beats = [request for request in tracker.requests if request.kind == "read"][-1].beats
-    early = range(5 * MRD_BYTES // BEAT_BYTES, 7 * MRD_BYTES // BEAT_BYTES)
-    check.equal([entry["resp"] for index, entry in enumerate(beats) if index in early],
-                [SLVERR] * len(early), "R responses of the early completed MRds")
-    good = [index for index in range(len(beats)) if index not in early]
-    check.equal([beats[index]["resp"] for index in good], [OKAY] * len(good), "R responses of the other MRds")
-    seen = b"".join(beats[index]["data"].to_bytes(BEAT_BYTES, "little") for index in good)
-    wanted = b"".join(data[BEAT_BYTES * index:BEAT_BYTES * (index + 1)] for index in good)
-    check.expect(seen == wanted, "R data of the other MRds")
+    check.equal([entry["resp"] for entry in beats], [OKAY] * len(beats), "R responses of the read")
+    seen = b"".join(entry["data"].to_bytes(BEAT_BYTES, "little") for entry in beats)
+    check.expect(seen == data, "R data of the read")
     for index, task in enumerate(writes):
         check.equal(int(task.result().resp), OKAY, f"configuration write {index} response")
-    # The MRds sent after their tags ended are answered too late, as unexpected
-    await env.finish(expect_errors=(1 << cfg.ERR_UNEXP_CPL, 0))
+    await env.finish()

@@ -369,8 +369,7 @@ module snd_host_bridge_chk
     assert property (@(posedge clk) disable iff (!rst_n) bvalid && (b_src == 2'($unsigned(
         p
     ))) |-> (bid == b_shadow[b_rd_q[p]][p]));
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ((b_wr_q[p] - b_rd_q[p]) <= B_PTR_W'(WQ_DEPTH + 1)));
+    assert property (@(posedge clk) disable iff (!rst_n) ((b_wr_q[p] - b_rd_q[p]) <= B_PTR_W'(WQ_DEPTH + 1)));
   end
 
   // ===========================================================================
@@ -623,6 +622,12 @@ module snd_host_bridge_chk
     a_issue_not_behind :
     assert property (@(posedge clk) disable iff (!rst_n)
         (rt_issue[p] - rt_head[p]) <= (rt_tail[p] - rt_head[p]));
+
+    // The scheduler's NP queue holds as many requests as there are tags in
+    // flight, and a tag ends only after its request was sent, so a request
+    // never waits in the NP register
+    a_np_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n) np_valid[p] |-> np_ready[p]);
 
     a_rt_issue_once :
     assert property (@(posedge clk) disable iff (!rst_n)

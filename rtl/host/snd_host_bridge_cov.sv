@@ -33,8 +33,7 @@ module snd_host_bridge_cov
     input logic [NUM_PORTS-1:0]                rty_valid,
     input logic [NUM_PORTS-1:0]                flushing,
     input logic [NUM_PORTS-1:0]                w_held,
-    input logic [NUM_PORTS-1:0]                stall,
-    input logic [NUM_PORTS-1:0]                np_held
+    input logic [NUM_PORTS-1:0]                stall
 );
 
   // Most ring lines a port can hold, 256/2 + 1
@@ -109,9 +108,6 @@ module snd_host_bridge_cov
   c_host_stall :
   cover property (@(posedge clk) disable iff (!rst_n) stall != '0);
 
-  c_np_held :
-  cover property (@(posedge clk) disable iff (!rst_n) np_held != '0);
-
 endmodule
 
 bind snd_host_bridge snd_host_bridge_cov u_cov (
@@ -140,6 +136,5 @@ bind snd_host_bridge snd_host_bridge_cov u_cov (
     .rty_valid(rty_valid),
     .flushing(flushing),
     .w_held(w_held),
-    .stall(stall_q),
-    .np_held({np_req[1].valid && !np_req[1].ready, np_req[0].valid && !np_req[0].ready})
+    .stall(stall_q)
 );

@@ -29,6 +29,7 @@ module snd_cpl_tracker_cov
     input logic                             crs_fill,
     input logic                             unexpected,
     input logic                             malformed,
+    input logic                             unsent,
 
     // Release and timers
     input logic [NUM_TAG_VALUES-1:0] pend,
@@ -141,6 +142,9 @@ module snd_cpl_tracker_cov
   c_malformed :
   cover property (@(posedge clk) disable iff (!rst_n) malformed);
 
+  c_cpl_for_unsent :
+  cover property (@(posedge clk) disable iff (!rst_n) unsent);
+
   c_crs_vendor_id :
   cover property (@(posedge clk) disable iff (!rst_n) crs_fill);
 
@@ -166,6 +170,7 @@ bind snd_cpl_tracker snd_cpl_tracker_cov u_cov (
     .crs_fill      (sop_beat && sop_crs_fill),
     .unexpected    (unexpected),
     .malformed     (malformed),
+    .unsent        (sop_beat && live[sop_tag] && !timer_on[sop_tag]),
     .pend          (pend),
     .pend_ready    (pend_ready),
     .expiring      (expiring),
