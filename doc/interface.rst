@@ -756,7 +756,9 @@ ended, and, for a contained port, software has written the port's release bit.
 A release written while the port is contained, before the other conditions
 hold, is remembered, and a release written in any other state is ignored. An
 error of the trigger's classes on a port that is down or draining, a memory
-write error of the drain included, makes it contained.
+write error of the drain included, makes it contained. A draining port that
+is contained keeps ``link_disable`` high, so the low of its link down still
+counts, and after a retrain its release alone ends the hold-down.
 
 The port comes up one cycle after ``dl_up`` is high while ``link_disable`` is
 low, whichever of the two changed last. Coming up means the state becomes

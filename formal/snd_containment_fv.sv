@@ -139,6 +139,8 @@ module snd_containment_fv
     logic        seen_low;
     logic        seen_drained;
     logic        seen_release;
+    logic        fall_due;
+    logic        fall_due_q;
 
     assign state   = csr.state[p];
     assign gate    = ctl[p].gate;
@@ -167,6 +169,10 @@ module snd_containment_fv
     assign triggered = (events & mask) != '0;
     assign contain   = triggered && (state != PST_CONTAINED);
 
+    // Every hold-down condition met, so link_disable falls in the next cycle
+    assign fall_due = link_disable[p] && !contain && (seen_low || !dl_up[p]) && (seen_drained || drained[p]) &&
+                      ((state != PST_CONTAINED) || seen_release || release_port[p]);
+
     // Hold-down conditions met since link_disable last rose
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -174,7 +180,7 @@ module snd_containment_fv
         seen_drained <= 1'b0;
         seen_release <= 1'b0;
       end else if (contain || surprise || !link_disable[p]) begin
-        seen_low     <= !dl_up[p];
+        seen_low     <= (link_disable[p] && seen_low) || !dl_up[p];
         seen_drained <= 1'b0;
         seen_release <= 1'b0;
       end else begin
@@ -195,6 +201,7 @@ module snd_containment_fv
         dl_up_q        <= 1'b0;
         enter_ok_q     <= 1'b0;
         enter_now_q    <= 1'b0;
+        fall_due_q     <= 1'b0;
         events_q       <= '0;
         kept_q         <= '0;
       end else begin
@@ -207,6 +214,7 @@ module snd_containment_fv
         dl_up_q        <= dl_up[p];
         enter_ok_q     <= (state == PST_DOWN) && !link_disable[p] && dl_up[p];
         enter_now_q    <= (state == PST_DOWN) && !link_disable[p] && dl_up[p] && !triggered;
+        fall_due_q     <= fall_due;
         events_q       <= events;
         kept_q         <= csr.err_status[p] & ~err_clear[p];
       end
@@ -229,6 +237,7 @@ module snd_containment_fv
           assert ((state_q != PST_CONTAINED) || seen_release);
           assert (state == PST_DOWN);
         end
+        assert (!fall_due_q || !link_disable[p]);
         assert ((state != PST_NORMAL) || (state_q == PST_NORMAL) || enter_ok_q);
         assert ((state != PST_NORMAL) || (!link_disable[p] && link_up));
         assert (!enter_now_q || ((state == PST_NORMAL) && link_up));

@@ -1,6 +1,6 @@
 # =============================================================================
 # test_link_restart.py
-# Port restart after a link down: credits and short link drops
+# Port restart after a link down: credits, short drops and drain errors
 # =============================================================================
 
 import cocotb
@@ -9,19 +9,22 @@ from cocotb.triggers import RisingEdge
 from model import config as cfg
 from tb.common import now
 from tb.env import SYSTEM_MEMORY, Env
-from tb.tlp import is_cpl, make_mrd
+from tb.tlp import is_cpl, make_mrd, make_mwr
 
 from .cont_support import HeldCompleter, HostTracker, beat_matches_model, check_healthy, fill_region, join
 from .cr_support import PortTraffic, check_device_reads, check_device_writes
-from .err_support import PinMonitor, run_seed
+from .dma_answers_support import SlowBresp, write_records
+from .err_support import STATE_DRAINING, PinMonitor, run_seed
+from .test_review_cases import retrain_while_disabled
 from .trk_support import (
-    OKAY, SLVERR, STATE_NORMAL, ctrl_value, detach_scoreboard, device_write, port_state, relink, settle, start,
+    OKAY, SLVERR, STATE_CONTAINED, STATE_NORMAL, ctrl_value, detach_scoreboard, device_write, port_state, relink, settle, start,
     wait_for,
 )
 
 SEEDS = {
     "credit_counts_at_port_up": [1, 2],
     "one_cycle_link_down": [1, 2],
+    "drain_error_after_retrain": [1, 2],
 }
 
 # Advertised credits (Interface Specification, section 3.2)
@@ -37,6 +40,7 @@ READ_SIZE = 0x2000
 STREAM_CYCLES = 600
 STATUS_CONTAINED = 1 << 1
 STATUS_RELEASE_PENDING = 1 << 5
+DRAIN_AREA = SYSTEM_MEMORY + 0x1E0000
 
 
 # =============================================================================
@@ -332,3 +336,62 @@ async def one_cycle_link_down(dut):
 
     check_healthy(env, tracker, other, f"port {other}")
     check.final(minimum_checks=50)
+
+
+# =============================================================================
+# Memory write error during a drain, after the link retrained
+# =============================================================================
+def pin(env, port, name):
+    return int(getattr(env.dut, f"pcie{port}_{name}").value)
+
+
+@cocotb.test()
+async def drain_error_after_retrain(dut):
+    """A BRESP error contains a draining port whose link retrained under link_disable; one release restores it."""
+    env = Env(dut)
+    detach_scoreboard(env)
+    check = env.checker
+    port = env.rng.randrange(2)
+    link = env.links[port]
+    rid = env.device_id(port)
+    retrain = retrain_while_disabled(link)
+    await env.start(ctrl=ctrl_value(cfg.TRIG_OFF))
+    slow = SlowBresp(env, port, (600, 700))
+    late = [DRAIN_AREA + 0x100 * index for index in range(3)]
+    for address in late:
+        slow.add(address)
+        link.send(make_mwr(address, bytes(WRITE_BYTES), rid))
+    await wait_for(env, lambda: len(write_records(env, port, late)) == len(late), 2000, "writes on the memory port")
+
+    # Surprise link down, and the link trains up again under link_disable
+    retrain["on"] = True
+    link.forced_down = 40
+    await wait_for(env, lambda: not pin(env, port, "dl_up"), 200, "dl_up falls")
+    await wait_for(env, lambda: pin(env, port, "dl_up"), 500, "dl_up rises again")
+    check.equal(await port_state(env, port), STATE_DRAINING, "state with the BRESPs still owed")
+    check.expect(not slow.answered(late), "BRESPs still owed after the retrain")
+
+    # The trigger is raised, and the drain's SLVERRs contain the port
+    await env.write_reg(cfg.port_base(port) + cfg.CTRL, ctrl_value(cfg.TRIG_ANY_UNCOR))
+    await wait_for(env, lambda: slow.answered(late), 2000, "late BRESPs")
+    await settle(env, 300)
+    status = await env.read_reg(cfg.port_base(port) + cfg.ERR_STATUS)
+    check.equal(status, (1 << cfg.ERR_LINK_DOWN) | (1 << cfg.ERR_MEM_WRITE), "ERR_STATUS after the drain")
+    check.equal(await port_state(env, port), STATE_CONTAINED, "state after the SLVERRs")
+    check.equal(pin(env, port, "link_disable"), 1, "link_disable held without release")
+    check.equal(pin(env, port, "dl_up"), 1, "dl_up stays up under link_disable")
+
+    # dl_up was low after link_disable rose and the drain is over, so the release alone ends the hold-down
+    await env.write_reg(cfg.port_base(port) + cfg.LINK_CTRL, 1)
+    await wait_for(env, lambda: not pin(env, port, "link_disable"), 200, "link_disable falls after the release")
+    retrain["on"] = False
+    await env.wait_normal(ports=(port,), timeout=200)
+    check.equal(await port_state(env, port), STATE_NORMAL, "state after the release")
+    await env.write_reg(cfg.port_base(port) + cfg.ERR_STATUS, status)
+
+    # Device writes flow again
+    data = bytes(env.rng.getrandbits(8) for _ in range(WRITE_BYTES))
+    address = DRAIN_AREA + 0x1000
+    link.send(make_mwr(address, data, rid))
+    await wait_for(env, lambda: env.memory.memory.read(address, WRITE_BYTES) == data, 3000, "device write after the release")
+    check.final(minimum_checks=8)

@@ -147,10 +147,12 @@ module snd_containment
       drained_d      = drained_q;
       release_d      = 1'b0;
 
+      // A containment during a drain keeps the dl_up low already seen, so a
+      // link that retrained while held down needs only the release.
       if (contain) begin
         state_d        = PST_CONTAINED;
         link_disable_d = 1'b1;
-        seen_low_d     = !dl_up[p];
+        seen_low_d     = seen_low_now;
         drained_d      = 1'b0;
       end else if (surprise_down) begin
         state_d        = PST_DRAINING;
