@@ -23,7 +23,9 @@ DR-43, and a second review of the RTL of the receive, containment, register,
 DMA and host write units gave DR-44 to DR-46. Top-level simulation of the
 whole block with every checker assertion on gave findings DR-47 to DR-53,
 and DR-54 is a gap in the synthesis constraints, which simulation does not
-read.
+read. A review of the RTL changes for DR-47 to DR-53 gave DR-55, and the
+test of DR-48 showed that the case of an older test, an NP request held
+behind a full NP queue, can no longer occur (DR-56).
 
 2. Findings
 ===========
@@ -604,3 +606,29 @@ finding, and its state in the latest run of ``make test``.
      - Every data input is driven by an ``sg13g2_buf_4`` cell and every
        output drives 10 fF (Sanderling-RC Unit Layouts, section 1).
      - ``make synth`` and ``make pnr``.
+   * - DR-55
+     - A port drains after a surprise link down with BRESPs owed, and its
+       link retrains while ``link_disable`` is high. The trigger is then
+       raised to ANY_UNCOR and an owed BRESP returns SLVERR, which contains
+       the port. The containment restarted the record of a low ``dl_up``,
+       so after the release ``link_disable`` stayed high for as long as
+       ``dl_up`` stayed high.
+     - hang
+     - A containment keeps the low of ``dl_up`` already seen while
+       ``link_disable`` is high, so a port contained during its drain needs
+       only the release. The containment proof asserts that
+       ``link_disable`` falls in the cycle after every condition holds.
+     - ``test_link_restart.drain_error_after_retrain`` and the proof
+       ``cont_gate``. Passes in ``make test``.
+   * - DR-56
+     - Completions for MRds still in the scheduler's NP queue ended their
+       tags, so one request more than the queue holds was formed and waited
+       in the NP register, which an older test relied on. With DR-48 such
+       completions are unexpected and a tag ends only after its request was
+       sent, so the NP register never waits on a full NP queue.
+     - test premise
+     - The test checks the rule of DR-48 for queued requests, the host
+       bridge checker asserts ``a_np_not_held`` again, and the cover point of
+       the held register gives way to ``c_cpl_for_unsent``.
+     - ``test_np_register.early_completions_for_queued_requests``. Passes in
+       ``make test``.

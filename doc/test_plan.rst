@@ -259,7 +259,7 @@ label.
      - ``registers.link_bring_up``, ``test_containment.surprise_link_down``,
        ``test_containment.release_early_and_late``, ``test_cov_states``,
        ``test_containment.poison_mid_split_completion``,
-       ``test_link_restart.one_cycle_link_down``
+       ``test_link_restart.one_cycle_link_down``, ``test_link_restart.drain_error_after_retrain``
      - ``snd_containment_cov.c_down_to_normal``, ``snd_containment_cov.c_down_to_contained``,
        ``snd_containment_cov.c_normal_to_contained``, ``snd_containment_cov.c_normal_to_draining``,
        ``snd_containment_cov.c_contained_to_down``, ``snd_containment_cov.c_draining_to_down``,
