@@ -167,6 +167,16 @@ module snd_containment_chk
         |=> link_disable[p]
     );
 
+    // link_disable falls in the cycle after the last condition is met
+    a_hold_ends_when_met :
+    assert property (
+      @(posedge clk) disable iff (!rst_n)
+      link_disable[p] && !(trigger[p] && state[p] != PST_CONTAINED) &&
+        (seen_low[p] || !dl_up[p]) && (seen_drained[p] || drained[p]) &&
+        (state[p] != PST_CONTAINED || seen_release[p] || release_port[p])
+        |=> !link_disable[p]
+    );
+
     a_down_after_hold :
     assert property (
       @(posedge clk) disable iff (!rst_n)
