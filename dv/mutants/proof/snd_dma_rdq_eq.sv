@@ -222,6 +222,7 @@ module snd_dma_rdq_eq
       assert (u_gold.slot_done == u_gate.slot_done);
       assert (u_gold.slot_error == u_gate.slot_error);
       assert (u_gold.slot_line == u_gate.slot_line);
+      assert (u_gold.engine_reading == u_gate.engine_reading);
     end
   end
 `endif
