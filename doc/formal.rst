@@ -134,14 +134,15 @@ cont_gate      ``snd_containment``  Gate and inactive in the cycle after a      
                                     with the link up, ``link_up`` only after    ``a_hold_until_release``,
                                     ``dl_up``, a pending release only while     ``a_down_after_hold``,
                                     contained, status bits set and sticky,      ``a_contained_until_hold_over``,
-                                    reset values.                               ``a_normal_from_down``,
-                                                                                ``a_up_when_allowed``,
-                                                                                ``a_normal_link``,
+                                    reset values, ``link_disable`` falling in   ``a_normal_from_down``,
+                                    the cycle after the last hold-down          ``a_up_when_allowed``,
+                                    condition is met.                           ``a_normal_link``,
                                                                                 ``a_link_up_needs_dl_up``,
                                                                                 ``a_release_pending_contained``,
                                                                                 ``a_status_set``,
                                                                                 ``a_status_sticky``,
-                                                                                ``a_disable_after_reset``
+                                                                                ``a_disable_after_reset``,
+                                                                                ``a_hold_ends_when_met``
 host_reads     ``snd_host_rd``      With 4 entries and 16 ring lines, an entry  ``a_rt_alloc_free``,
                                     is allocated only when free, its R beats    ``a_rt_beat_live``,
                                     carry its ID and end with RLAST on its      ``a_rt_beat_id``,
