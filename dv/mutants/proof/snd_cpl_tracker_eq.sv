@@ -227,6 +227,10 @@ module snd_cpl_tracker_eq
   // the induction rather than weakening it.
   always_comb begin
     if (started) begin
+      // A completion is looked up by its timer, which runs only while the tag
+      // is live, so the byte count it reads is one that both sides share
+      assert ((u_gold.timer_on & ~u_gold.live) == '0);
+
       assert (u_gold.tick_count == u_gate.tick_count);
       assert (u_gold.inflight == u_gate.inflight);
       assert (u_gold.live == u_gate.live);
