@@ -541,7 +541,7 @@ clean checkout of this revision with eight proofs at a time (the default of
 induction length for ``prove`` with ``smtbmc``, none for ``abc pdr``, and
 the search depth for ``cover``. Sizes are those set by the harness
 (section 3). The times were measured on a shared 8-thread host with layout
-runs at the lowest priority beside it (load average about 20), so they vary
+runs at a lower priority beside it (load average about 26), so they vary
 from run to run.
 
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
@@ -549,37 +549,35 @@ Proof          Unit                                 Sizes                  Mode 
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 cont_bound     ``snd_containment``                  2 ports                prove  none   abc pdr          pass    1
 cont_gate      ``snd_containment``                  2 ports                prove  none   abc pdr          pass    2
-dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    13
-dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    9
+dma_reach      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        cover  16     smtbmc bitwuzla  pass    8
+dma_shipped    ``snd_dma_rdq``, ``snd_dma_cplgen``  16 slots, ring 32      prove  2      smtbmc bitwuzla  pass    6
 dma_slots      ``snd_dma_rdq``, ``snd_dma_cplgen``  4 slots, ring 4        prove  2      smtbmc bitwuzla  pass    2
-host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    4
-host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    12
-host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    109
-rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    25
-rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    16
-rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    42
-sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    70
-sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    30
-sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    12
-sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    26
-tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    7
-tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    24
+host_reach     ``snd_host_rd``                      4 entries, 16 lines    cover  12     smtbmc bitwuzla  pass    3
+host_reads     ``snd_host_rd``                      4 entries, 16 lines    prove  2      smtbmc bitwuzla  pass    8
+host_shipped   ``snd_host_rd``                      16 entries, 256 lines  prove  2      smtbmc bitwuzla  pass    50
+rx_credits     ``snd_rx_check``                     4 headers, 32 halves   prove  1      smtbmc bitwuzla  pass    12
+rx_reach       ``snd_rx_check``                     4 headers, 32 halves   cover  9      smtbmc bitwuzla  pass    10
+rx_window      ``snd_rx_check``                     4 headers, 32 halves   prove  2      smtbmc bitwuzla  pass    22
+sched_chk      ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  2      smtbmc bitwuzla  pass    42
+sched_credit   ``snd_ds_sched``                     P 16, lines 64, NP 16  prove  3      smtbmc bitwuzla  pass    19
+sched_order    ``snd_ds_sched``                     P 2, lines 4, NP 2     prove  3      smtbmc bitwuzla  pass    6
+sched_reach    ``snd_ds_sched``                     P 2, lines 4, NP 2     cover  8      smtbmc bitwuzla  pass    14
+tracker_reach  ``snd_cpl_tracker``                  4 tags, 2 in flight    cover  16     smtbmc bitwuzla  pass    5
+tracker_tags   ``snd_cpl_tracker``                  4 tags, 2 in flight    prove  2      smtbmc bitwuzla  pass    14
 =============  ===================================  =====================  =====  =====  ===============  ======  ========
 
-The run ended with 17 passed and 0 failed in 111 s. No proof is bounded.
+The run ended with 17 passed and 0 failed in 50 s. No proof is bounded.
 Every ``prove`` run closed by induction or by PDR, and every cover run
 reached all of its cover points, at the steps given in section 3 for each
 harness, the step-10 cover of the DMA harness included. The cover runs of
 the tracker, host and DMA harnesses write no trace files (``vcd off``),
-which keeps them short. ``host_shipped`` at the shipped size took 109 s and
-``sched_chk`` 70 s of the 330 s limit in this run. Beside layout runs of
-normal priority at a load near 14, ``host_shipped`` took 309 s and 337 s on
-this revision's host read unit and 371 s on an earlier one (two
-``FORMAL_LIMIT=900`` runs started side by side), and an earlier ``.ci/run``
-at a load near 25 timed both proofs out, so the margin depends on the load
-of the machine. At a load near 21, ``rx_window`` took 417 s on this
-revision's receive checker and 426 s on the one before the fixes of
-findings DR-44 and DR-45 (``FORMAL_LIMIT=1200``, side by side).
+which keeps them short. ``host_shipped`` at the shipped size took 50 s and
+``sched_chk`` 42 s of the 330 s limit in this run. On earlier revisions,
+beside layout runs of normal priority at a load near 14, ``host_shipped``
+took up to 371 s (``FORMAL_LIMIT=900``), and one ``.ci/run`` at a load near
+25 timed both proofs out, so the margin depends on the load of the machine.
+At a load near 21, ``rx_window`` took 417 s on an earlier revision's receive
+checker (``FORMAL_LIMIT=1200``).
 
 5.2 Counterexamples
 -------------------

@@ -46,14 +46,15 @@ clock. At the fast corner the standard cells are at -40 C, while the SRAM
 macros are read from their 1.32 V, -55 C libraries, the only fast corner
 that the PDK gives for them. The timing is taken before placement, without
 wire parasitics and with ``rst_n`` untimed, because the reset is not yet
-buffered. The runs of sections 3 and 4 used the netlist of the RTL of this
+buffered. Every data input is driven by an ``sg13g2_buf_4`` cell and every
+output drives 10 fF. The runs of sections 3 and 4 used the netlist of the RTL of this
 revision. The size of the netlist is given in the following table.
 
 ==========================  ===============================================
 Figure                      Value
 ==========================  ===============================================
-Cells, macros included      300,040
-Chip area                   9.44 mm2 (9,436,202 um2)
+Cells, macros included      299,127
+Chip area                   9.43 mm2 (9,425,879 um2)
 SRAM macros                 40 (24 of 64x32, 8 of 256x32, 8 of 512x32 bits)
 ==========================  ===============================================
 
@@ -62,11 +63,11 @@ The timing of the same netlist is given in the following table.
 ==================================  ==============  ==============
 Figure                              Slow corner     Fast corner
 ==================================  ==============  ==============
-Worst setup slack                   +2.344 ns       +4.130 ns
+Worst setup slack                   +2.251 ns       +4.042 ns
 Worst hold slack before CTS         -0.799 ns       -0.353 ns
-Hold total negative slack           -826.708 ns     -385.294 ns
-Failing hold endpoints              1,446           1,480
-Failing hold endpoints at macros    1,446           1,480
+Hold total negative slack           -826.999 ns     -385.645 ns
+Failing hold endpoints              1,450           1,481
+Failing hold endpoints at macros    1,450           1,481
 ==================================  ==============  ==============
 
 Every failing hold endpoint is an input pin of an SRAM macro. The worst are
@@ -155,14 +156,12 @@ one core per run.
 ===============  =======  =====  ==================================================
 Run              Compile  Run    Result
 ===============  =======  =====  ==================================================
-Reset from X     136      46     pass, 42 outputs known at 17 sample points
-Main path        423      1,485  pass, 1,119 cycles, 3,223 checks, seed 1
+Reset from X     51       34     pass, 42 outputs known at 17 sample points
+Main path        40       106    pass, 1,119 cycles, 3,223 checks, seed 1
 ===============  =======  =====  ==================================================
 
-The runs shared the machine with six layout runs of normal priority and a
-CI run at a load near 22, and most of the main-path run was at the lowest
-priority, so it simulated less than one cycle per second. The same test on
-the netlist of the revision before, at a load near 15, ran in 154 s.
+The runs shared the machine with ten layout runs of lower priority at a
+load near 26.
 The SRAM monitor found no cycle that wrote and read one line of a macro
 together, so no read word was set to X, and the path of the memory agent
 that resolves a beat with X in its unused lanes was not taken in this run.

@@ -310,26 +310,23 @@ trigger.
 
 The figures of the latest run of ``make coverage`` are given in the following
 table. It ran in ``.ci/run`` on a clean checkout of this revision, eight
-simulations at a time on the eight-core build machine while layout runs at
-the lowest priority kept its load near 20, passed all 276 test cases (272
-top-level cases and the four test modules of the three unit testbenches) and
-merged their 276 data files. The run took 356 s from start to report. The
-test modules ``test_rx_fmt_sweep`` and ``test_host_aw_mix`` were added after
-that run with no change of RTL, so their 12 cases are not in its figures.
-Each passed in a run of its own module on the same RTL.
+simulations at a time on the eight-core build machine while layout runs at a
+lower priority kept its load between 24 and 28, passed all 305 test cases
+(301 top-level cases and the four test modules of the three unit
+testbenches) and merged their 305 data files. The run took 240 s from start
+to report.
 
 =============================  ======================  ==============
 Figure                         Measured                Target
 =============================  ======================  ==============
-line coverage, shipped RTL     95.4 % (586 of 614)     at least 90 %
-branch coverage, shipped RTL   99.4 % (859 of 864)     at least 90 %
+line coverage, shipped RTL     95.5 % (591 of 619)     at least 90 %
+branch coverage, shipped RTL   99.3 % (858 of 864)     at least 90 %
 cover points hit               169 of 169              all
 =============================  ======================  ==============
 
-``make coverage`` prints the count of every cover point, and 8 of them are
-hit exactly once: ``c_draining_to_contained``, ``c_partial_cpl_at_expiry``,
-``c_rx_cpl_locked``, ``c_rx_mrdlk`` and 4 of the 42 error and trigger pairs
-of ``snd_containment_cov``.
+``make coverage`` prints the count of every cover point, and 5 of them are
+hit exactly once: ``c_partial_cpl_at_expiry`` and 4 of the 42 error and
+trigger pairs of ``snd_containment_cov``.
 
 Beyond the fixed seeds, seeds 1001 to 1180 of random_errors, 1001 to 1120 of
 random_traffic and 1001 to 1060 of reset_pulses_under_traffic were each run
