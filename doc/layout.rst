@@ -5,7 +5,7 @@ Sanderling-RC Unit Layouts
 1. Layout Flow
 ==============
 
-The synthesized block has 300,040 cells and 40 SRAM macros (``make synth``),
+The synthesized block has 299,127 cells and 40 SRAM macros (``make synth``),
 which is more than one layout run of the OpenROAD flow can take here, so
 ``make pnr`` takes the block through the stock flow unit by unit. Every unit
 runs from one configuration (``syn/pnr/config.mk``, which includes the
@@ -75,27 +75,27 @@ whole block before placement.
 ===========  ==========  ===========
 Unit         Slack in    Slack out
 ===========  ==========  ===========
-host_np      4.101       4.101
-host_resp    2.344       2.344
-dma_rd       5.836       5.836
-dma_post     3.948       3.634
-host_decode  3.996       3.837
-dma_cplgen   3.157       3.157
-cont         5.558       2.916
-host_wq      4.772       4.101
-regs         3.967       3.157
-dma_wr       5.649       5.649
-rx           3.948       3.948
-dma_cplout   3.511       4.786
-host_rd      3.923       3.923
-sched        3.031       4.786
-host_wr      5.081       4.498
-tracker      2.916       2.344
-dma_rdq      3.157       3.157
+host_np      4.033       4.033
+host_resp    2.251       2.251
+dma_rd       5.716       5.716
+dma_post     4.151       3.813
+host_decode  3.905       3.743
+dma_cplgen   3.542       3.542
+cont         5.457       3.548
+host_wq      4.889       4.033
+regs         3.748       3.620
+dma_wr       5.341       5.341
+rx           4.151       4.151
+dma_cplout   3.640       4.810
+host_rd      4.194       4.194
+sched        3.149       4.810
+host_wr      4.751       4.282
+tracker      3.548       2.251
+dma_rdq      3.542       3.542
 ===========  ==========  ===========
 
-Every unit boundary keeps at least 2.3 ns of the 12.5 ns cycle for the wires
-and the clock tree of the layout. The smallest margin, 2.344 ns, is on the
+Every unit boundary keeps at least 2.2 ns of the 12.5 ns cycle for the wires
+and the clock tree of the layout. The smallest margin, 2.251 ns, is on the
 path from the completion ring of the tracker through the response unit of
 the host bridge to ``s_axi_rdata``. That path has no flop by design, because
 the last-beat-to-RLAST target needs the ring data at the host port in the
@@ -161,20 +161,20 @@ Unit         Module           Run as    Cells   SRAM macros
 host_np      snd_host_np      sub-unit  1,293   none
 host_resp    snd_host_resp    sub-unit  1,447   none
 dma_rd       snd_dma_rd       sub-unit  1,505   8 of 512x32
-dma_post     snd_dma_post     sub-unit  2,339   none
+dma_post     snd_dma_post     sub-unit  2,418   none
 host_decode  snd_host_decode  sub-unit  3,273   none
-dma_cplgen   snd_dma_cplgen   sub-unit  3,442   none
-cont         snd_containment  whole     5,237   none
-host_wq      snd_host_wq      sub-unit  4,792   none
-regs         snd_regs         whole     6,332   none
-dma_wr       snd_dma_wr       sub-unit  9,480   none
-rx           snd_rx_check     whole     12,087  8 of 64x32
+dma_cplgen   snd_dma_cplgen   sub-unit  3,420   none
+cont         snd_containment  whole     3,716   none
+host_wq      snd_host_wq      sub-unit  4,611   none
+regs         snd_regs         whole     6,277   none
+dma_wr       snd_dma_wr       sub-unit  9,433   none
+rx           snd_rx_check     whole     12,124  8 of 64x32
 dma_cplout   snd_dma_cplout   sub-unit  13,355  none
-host_rd      snd_host_rd      sub-unit  16,945  none
-sched        snd_ds_sched     whole     21,021  4 of 64x32
-host_wr      snd_host_wr      sub-unit  20,959  none
-tracker      snd_cpl_tracker  whole     22,581  4 of 256x32
-dma_rdq      snd_dma_rdq      sub-unit  26,773  none
+host_rd      snd_host_rd      sub-unit  16,784  none
+sched        snd_ds_sched     whole     21,149  4 of 64x32
+host_wr      snd_host_wr      sub-unit  20,922  none
+tracker      snd_cpl_tracker  whole     22,752  4 of 256x32
+dma_rdq      snd_dma_rdq      sub-unit  26,872  none
 ===========  ===============  ========  ======  ===========
 
 The per-port units rx, sched and tracker run with ``PORT`` set to 0, and
