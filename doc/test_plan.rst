@@ -359,8 +359,12 @@ Two failed, each on a testbench fault. In host_memory_writes seed 1000 the
 memory check ran while the last TLP of an early-answered burst was still on
 its way to the device model, and in random_errors seed 1040 the memory read
 error fault drew a zero-length device read, which makes no AXI read. Both
-are fixed in the testbench, and both seeds are fixed seeds. No further seeds
-were run on this revision.
+are fixed in the testbench, and both seeds are fixed seeds.
+
+On the revision with the fixes of findings DR-47 to DR-56, seeds 50000 to
+50039 of random_traffic and random_errors and 50000 to 50019 of
+reset_pulses_under_traffic were each run once in the same way, outside any
+make target, and every one of the 100 runs passed.
 
 4.2 Points not reached
 ----------------------
