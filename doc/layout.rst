@@ -186,62 +186,47 @@ instances.
 ==========
 
 The results were measured by ``make pnr`` with two cores per run (three for
-rx), eight to ten runs side by side on eight cores, and read by
-``syn/pnr_check.py``. Every unit ran at its full size with the configuration
-and constraints of section 1, and none ran at reduced parameters. Cells are
-the placed standard cells without fill and decap cells, including the
-buffers that the timing repair inserted. Utilization is the cell and macro
-area over the core area. Slack is the worst slack in ns, and runtime is the
-sum of the flow's stage times. The attempt counts every run of the unit
-that reached a result or was stopped for a timing or routing reason. The
-latest finished run of each unit is given in the following table.
+rx), seven to ten runs side by side on eight cores at a lower priority than
+the CI and simulation runs beside them, and read by ``syn/pnr_check.py``.
+Every unit ran at its full size with the configuration and constraints of
+section 1, the port environment included, and none ran at reduced
+parameters. Cells are the placed standard cells without fill and decap
+cells, including the buffers that the timing repair inserted. Utilization is
+the cell and macro area over the core area. Slack is the worst slack in ns,
+and runtime is the sum of the flow's stage times. The attempt counts every
+run of the unit that reached a result or was stopped for a timing or routing
+reason. The finished runs of this revision are given in the following table.
 
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 Unit         Attempt  Cells   Macros  Core   Util  Setup  Hold    Setup  Hold    DRC  Unrouted  Result  Runtime
                                       (mm2)  (%)   slow   slow    fast   fast                           (min)
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
-host_np      3        2,330   0       0.172  16.5  1.952  0.322   3.345  0.186   0    0         pass    25.8
-host_resp    2        2,312   0       0.065  53.9  2.129  0.263   3.422  0.195   0    0         pass    79.0
-dma_rd       5        7,206   8       2.410  54.3  1.552  0.480   3.116  0.197   0    0         pass    40.4
-dma_post     2        3,622   0       0.115  53.1  0.720  0.259   2.850  0.185   0    0         pass    104.7
-host_decode  3        3,889   0       0.163  24.0  1.830  0.456   4.814  0.207   0    0         pass    133.0
-dma_cplgen   2        4,669   0       0.221  32.0  0.716  0.306   2.820  0.177   0    0         pass    134.2
-cont         4        9,023   0       2.036  5.0   1.647  0.644   5.645  0.205   0    0         pass    108.5
-host_wq      3        7,765   0       0.294  53.3  1.944  0.297   3.342  0.162   0    0         pass    91.9
-regs         2        9,510   0       0.382  37.4  1.281  0.345   3.101  0.178   0    0         pass    170.5
-dma_wr       2        14,049  0       0.450  50.7  1.883  0.280   3.293  0.166   0    0         pass    197.8
-rx           5        22,994  8       3.082  27.5  0.627  0.145   2.739  0.078   0    0         pass    211.1
-dma_cplout   2        22,479  0       0.856  53.7  1.878  0.589   3.295  0.179   0    0         pass    138.5
-host_rd      4        22,896  0       0.765  50.7  0.746  0.520   2.871  0.181   0    0         pass    271.0
-sched        3        36,613  4       1.394  66.2  1.115  0.343   2.975  0.174   0    0         pass    198.8
-host_wr      3        35,181  0       1.317  51.8  0.975  0.584   2.925  0.183   0    0         pass    200.3
-tracker      3        30,729  4       1.344  64.1  0.463  0.396   5.617  0.173   0    0         pass    238.2
-dma_rdq      4        32,230  0       1.256  47.8  0.705  0.520   3.211  0.155   0    0         pass    247.9
+host_np      4        2,325   0       0.172  16.5  2.007  0.339   3.368  0.192   0    0         pass    8.3
+host_resp    3        2,308   0       0.065  53.8  2.067  0.311   3.398  0.187   0    0         pass    18.1
+dma_rd       6        7,217   8       2.410  54.3  1.270  0.274   2.962  0.089   0    0         pass    31.3
+dma_post     3        3,603   0       0.115  52.8  0.676  0.256   2.833  0.178   0    0         pass    35.8
+host_decode  4        3,891   0       0.163  24.0  1.785  0.481   4.801  0.200   0    0         pass    32.1
+dma_cplgen   3        4,689   0       0.221  32.2  0.743  0.316   2.845  0.181   0    0         pass    57.2
+host_wq      4        7,752   0       0.294  53.2  1.618  0.267   3.213  0.182   0    0         pass    58.9
+dma_wr       3        13,989  0       0.449  50.5  1.657  0.323   3.199  0.147   0    0         pass    97.8
+rx           6        22,728  8       3.082  27.4  0.796  0.583   2.829  0.180   0    0         pass    105.2
 ===========  =======  ======  ======  =====  ====  =====  ======  =====  ======  ===  ========  ======  =======
 
-The runs of cont (attempt 4), host_wq (attempt 3), dma_rdq (attempt 4),
-host_rd (attempt 4) and rx (attempt 5) used the RTL of this revision. The
-RTL of host_np, host_resp, dma_rd, dma_post, host_decode, dma_cplgen, regs,
-dma_wr and dma_cplout has not changed since their runs on commit 7f02cc2, which used the same configuration, so those runs stand for
-this revision. That commit's shipped RTL differs in these units only in the
-width expression of the completion beat count, which evaluates to the same
-5 bits, and in a package constant that they do not use. Attempt 2 of
-host_np and 4 of dma_rd had
-passed on the same RTL and configuration, and their reports were lost in a
-restart of the machine, so both units were laid out again with the same
-cell counts and slacks. Attempt 3 of rx met setup and routed with no
-violation, and missed hold by 0.033 ns at the slow corner and 0.002 ns at
-the fast corner at a write data pin of a posted-buffer macro, driven by a
-flop of the receive pipeline with no logic between. Attempt 4 raised the
-hold margin at the macro pins of rx from 0.2 ns to 0.4 ns and passed with
-0.212 ns of hold slack at the slow corner, and attempt 5 passed with the
-same configuration on the RTL of this revision.
+Every run in the table used the RTL of this revision for its unit. The
+units ran from the commits on which their RTL was final, host_np, host_resp, dma_rd, dma_post, host_decode, host_wq, regs, dma_cplout, host_rd, sched and host_wr on commit b697981, dma_wr and rx on commit 86f7c72, tracker on commit 956e86c, dma_rdq and dma_cplgen on commit faa9e5b and cont on commit eae36b5.
+The later commits change no shipped RTL of these units. The
+wrapper of sched instantiates the port state interface, which gained an
+output of the containment unit after commit b697981, and the unit does not
+use it.
 
-The RTL of tracker, host_wr and sched changed for findings DR-31
-to DR-40 of the Sanderling-RC Design Review, so their rows above are of the
-earlier RTL.
-Their runs on this revision's RTL were in detailed routing when this
-revision was committed, and no result of them is given here.
+The runs of cont, regs, dma_cplout, host_rd, sched, host_wr, tracker and dma_rdq on this revision's RTL had not finished when this
+revision was committed, and no result of them is given here (section 5).
+
+Attempt 3 of rx met setup and routed with no violation, and missed hold by
+0.033 ns at the slow corner and 0.002 ns at the fast corner at a write data
+pin of a posted-buffer macro, driven by a flop of the receive pipeline with
+no logic between. Attempt 4 raised the hold margin at the macro pins of rx
+from 0.2 ns to 0.4 ns and passed, and every later attempt used that margin.
 
 The earlier runs of each unit are given in the following table, with the
 worst setup slack in ns from ``syn/pnr_check.py`` for a finished run, or
@@ -253,39 +238,59 @@ Unit         Attempt  End of the run                                            
 ===========  =======  ======================================================================  =====  ===========
 host_np      1        pass, earlier repair settings                                           final  +1.906
 host_np      2        pass, same RTL and configuration, report lost in a machine restart      final  +1.952
+host_np      3        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.952
 host_resp    1        pass, earlier repair settings                                           final  +1.998
+host_resp    2        pass, no port environment, RTL before findings DR-47 to DR-56           final  +2.129
 dma_rd       1        global routing failed on congestion (GRT-0232)                          CTS    -0.39
 dma_rd       2        fail, hold -0.142 ns at two SRAM data pins after detailed routing       final  +0.062
 dma_rd       3        pass, 0.4 ns hold margin, RTL before the staging read register          final  +0.098
 dma_rd       4        pass, same RTL and configuration, report lost in a machine restart      final  +1.552
+dma_rd       5        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.552
 dma_post     1        pass, earlier repair settings, RTL before the posted read register      final  +0.524
+dma_post     2        pass, no port environment, RTL before findings DR-47 to DR-56           final  +0.720
 host_decode  1        stopped in detailed routing, RTL before the request registers           GRT    -2.15
 host_decode  2        pass, earlier repair settings                                           final  +1.474
+host_decode  3        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.830
 dma_cplgen   1        pass, earlier repair settings, RTL before the staging read register     final  +0.716
+dma_cplgen   2        pass, no port environment, RTL before findings DR-47 to DR-56           final  +0.716
 cont         1        stopped in detailed routing, no time left                               GRT    +1.18
 cont         2        pass, earlier repair settings                                           final  +1.408
 cont         3        pass, RTL before the log code fix                                       final  +1.834
+cont         4        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.647
 host_wq      1        pass, earlier repair settings                                           final  +1.459
 host_wq      2        pass, RTL before the contained-write fix                                final  +1.483
+host_wq      3        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.944
 regs         1        pass, earlier repair settings                                           final  +1.290
+regs         2        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.281
 dma_wr       1        pass, earlier repair settings, RTL before the posted read register      final  +2.010
+dma_wr       2        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.883
 rx           1        stopped in detailed routing after the setup miss at global routing      GRT    -0.64
 rx           2        stopped in antenna repair at 0 violations, before the read register      GRT    +0.00
 rx           3        fail, hold -0.033 ns at a posted-buffer SRAM data pin                   final  +0.716
 rx           4        pass, 0.4 ns hold margin, RTL before the receive credit fix             final  +0.670
+rx           5        pass, no port environment, RTL before findings DR-47 to DR-56           final  +0.627
 dma_cplout   1        pass, earlier repair settings, 16-beat completion queue                 final  +1.126
+dma_cplout   2        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.878
 host_rd      1        stopped in detailed routing, RTL before the entry copies                GRT    -0.63
 host_rd      2        stopped in detailed routing, no time left                               GRT    +0.32
 host_rd      3        pass, RTL before the owed-cap and burst-pair fixes                      final  +1.127
+host_rd      4        pass, no port environment, RTL before findings DR-47 to DR-56           final  +0.746
 sched        1        stopped in detailed routing, RTL before the early grant                 GRT    -1.12
 sched        2        stopped in detailed routing, no time left                               GRT    -0.13
+sched        3        pass, no port environment, RTL before findings DR-47 to DR-56           final  +1.115
+sched        4        stopped in detailed routing at the end of a session, earlier RTL        GRT    not kept
 host_wr      1        stopped in global routing for the register-input delays                 CTS    +0.14
 host_wr      2        stopped after 200 minutes in detailed routing                           GRT    +0.07
+host_wr      3        pass, no port environment, RTL before findings DR-47 to DR-56           final  +0.975
+host_wr      4        stopped in detailed routing at the end of a session, earlier RTL        GRT    not kept
 tracker      1        stopped in global routing for the register-input delays                 CTS    -0.08
 tracker      2        stopped in detailed routing, no time left                               GRT    -0.17
+tracker      3        pass, no port environment, RTL before findings DR-47 to DR-56           final  +0.463
+tracker      4        stopped in detailed routing at the end of a session, earlier RTL        GRT    not kept
 dma_rdq      1        stopped in global routing for the register-input delays                 CTS    -0.75
 dma_rdq      2        stopped after 200 minutes in detailed routing                           GRT    -0.92
 dma_rdq      3        pass, RTL before the end-address fix                                    final  +0.876
+dma_rdq      4        pass, no port environment, RTL before findings DR-47 to DR-56           final  +0.705
 ===========  =======  ======================================================================  =====  ===========
 
 The earlier repair settings had no setup margin, the platform's global
@@ -335,13 +340,13 @@ more iterations.
 
 The following misses and limits remain.
 
-* tracker, host_wr and sched have no finished layout of this revision's
-  RTL (section 4).
+* cont, regs, dma_cplout, host_rd, sched, host_wr, tracker and dma_rdq have
+  no finished layout of this revision's RTL (section 4).
 * The completion ring of the tracker drives ``s_axi_rdata`` through the
   response unit of the host bridge with no flop, by design (section 1). Its
   two halves are laid out in the tracker and host_resp runs, each against
   the 4.0 ns delay of a logic port, and the path as a whole is timed only
-  before placement (+2.344 ns at the slow corner).
+  before placement (+2.251 ns at the slow corner).
 * Every port of a unit is timed against the ideal clock edge while its flops
   sit behind 0.9 to 1.6 ns of clock tree, so an output loses that latency
   from its budget and an input needs about 1 ns of hold delay. The port
